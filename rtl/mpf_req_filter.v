@@ -1,0 +1,47 @@
+`include "mpf_defs.vh"
+
+module mpf_req_filter (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire [`MPF_PA_LINE_W-1:0] lookup_line,
+    output wire                      lookup_hit,
+
+    input wire                      insert_valid,
+    input wire [`MPF_PA_LINE_W-1:0] insert_line
+);
+
+  localparam integer PTR_W = 6;
+
+  reg     [`MPF_FILTER_ENTRIES-1:0] valid_reg;
+  reg     [     `MPF_PA_LINE_W-1:0] line_reg  [0:`MPF_FILTER_ENTRIES-1];
+  reg     [              PTR_W-1:0] ptr_reg;
+  reg     [`MPF_FILTER_ENTRIES-1:0] match;
+  integer                           i;
+
+  always @(*) begin
+    for (i = 0; i < `MPF_FILTER_ENTRIES; i = i + 1) begin
+      match[i] = valid_reg[i] & (line_reg[i] == lookup_line);
+    end
+  end
+
+  assign lookup_hit = |match;
+
+  // oldest entry replaced
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {`MPF_FILTER_ENTRIES{1'b0}};
+      ptr_reg   <= {PTR_W{1'b0}};
+    end else if (insert_valid) begin
+      valid_reg[ptr_reg] <= 1'b1;
+      ptr_reg            <= ptr_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (insert_valid) begin
+      line_reg[ptr_reg] <= insert_line;
+    end
+  end
+
+endmodule
