@@ -1,0 +1,22 @@
+# mpf_link unit testbench: make -C dv/unit/link
+ROOT  := $(abspath ../../..)
+BUILD ?= $(ROOT)/build/link
+RTL   := $(ROOT)/rtl
+SRCS  := $(RTL)/mpf_link.v $(RTL)/mpf_link_bank.v $(RTL)/mpf_link_ob.v \
+         $(RTL)/mpf_link_queue.v $(RTL)/mpf_link_update.v $(RTL)/mpf_link_direct.v \
+         $(RTL)/mpf_link_count.v $(RTL)/mpf_ram_1r1w.v $(RTL)/sva/mpf_link_checker.sv
+
+.PHONY: test build clean
+
+test: build
+	$(BUILD)/obj/Vmpf_link +verilator+seed+1 +verilator+rand+reset+2
+
+build: $(BUILD)/obj/Vmpf_link
+
+$(BUILD)/obj/Vmpf_link: $(SRCS) tb_link.cpp link_ref.h
+	verilator --cc --exe --build -j 8 --assert --x-initial unique --x-assign unique \
+	  -Wno-fatal -Wno-lint -Wno-style -I$(RTL) --top-module mpf_link \
+	  -CFLAGS "-O1 -std=c++17" -Mdir $(BUILD)/obj $(SRCS) $(abspath tb_link.cpp)
+
+clean:
+	rm -rf $(BUILD)

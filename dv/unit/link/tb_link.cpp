@@ -1,0 +1,924 @@
+// Unit testbench of mpf_link: drives the record, verdict and event buses and
+// compares every bank lane output and the event counts with link_ref.h.
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vmpf_link.h"
+#include "link_ref.h"
+#include "verilated.h"
+
+using namespace link_ref;
+
+// bit access on scalar and wide ports
+template <class T>
+static void put(T &port, int lo, int width, uint64_t value) {
+  uint64_t mask = (width == 64) ? ~0ull : ((1ull << width) - 1);
+  uint64_t cur = port;
+  cur &= ~(mask << lo);
+  cur |= (value & mask) << lo;
+  port = T(cur);
+}
+template <std::size_t N>
+static void put(VlWide<N> &port, int lo, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    int bit = lo + i;
+    uint32_t &word = port[bit / 32];
+    word = (word & ~(1u << (bit % 32))) | (uint32_t((value >> i) & 1) << (bit % 32));
+  }
+}
+template <class T>
+static uint64_t get(const T &port, int lo, int width) {
+  uint64_t mask = (width == 64) ? ~0ull : ((1ull << width) - 1);
+  return (uint64_t(port) >> lo) & mask;
+}
+template <std::size_t N>
+static uint64_t get(const VlWide<N> &port, int lo, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lo + i;
+    v |= uint64_t((port[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return v;
+}
+static int64_t sext(uint64_t v, int width) {
+  return int64_t(v << (64 - width)) >> (64 - width);
+}
+
+struct Step {
+  bool valid[2] = {false, false};
+  Record rec[2];
+};
+
+struct Event {
+  int cycle;
+  int index;
+  int kind;
+};
+
+// program builder: records in program order, packed two per cycle
+struct Program {
+  std::vector<Step> steps;
+  std::vector<Event> events;
+  uint16_t stamp = 5;
+  int lane = 2;
+
+  uint16_t next_stamp() {
+    stamp = (stamp + 1) & 1023;
+    return stamp;
+  }
+  void cycle() { lane = 2; }
+  void gap(int n) {
+    for (int i = 0; i < n; i++) steps.push_back(Step());
+    lane = 2;
+  }
+  void add(Record r) {
+    if (lane >= 2) {
+      steps.push_back(Step());
+      lane = 0;
+    }
+    steps.back().valid[lane] = true;
+    steps.back().rec[lane] = r;
+    lane++;
+  }
+  void event(int index, int kind) {
+    gap(8);
+    events.push_back({int(steps.size()), index, kind});
+    gap(8);
+  }
+  // a producer instance, returns its stamp
+  uint16_t producer(uint16_t hash, uint64_t va, uint64_t value, bool conf = false,
+                    int32_t stride = 0) {
+    Record r;
+    r.hash = hash;
+    r.va = va;
+    r.value = value;
+    r.stamp = next_stamp();
+    r.verdict_conf = conf;
+    r.stride = stride;
+    add(r);
+    return r.stamp;
+  }
+  void consumer(uint16_t hash, uint64_t va, uint16_t prod_hash, uint16_t prod_stamp,
+                bool is_int = true) {
+    Record r;
+    r.hash = hash;
+    r.va = va;
+    r.value = 0x5555;
+    r.is_int = is_int;
+    r.stamp = is_int ? next_stamp() : stamp;
+    r.obs_valid = true;
+    r.obs_hash = prod_hash;
+    r.obs_stamp = prod_stamp;
+    add(r);
+  }
+};
+
+class Bench {
+ public:
+  Vmpf_link *dut;
+  Outputs got[2];
+  Counts got_cnt;
+  uint64_t now = 0;
+  int gen = 0;
+  int bad_gen = 0;
+  std::vector<std::pair<uint64_t, int>> activity;
+
+  explicit Bench(VerilatedContext *ctx) { dut = new Vmpf_link(ctx); }
+  ~Bench() {
+    dut->final();
+    delete dut;
+  }
+
+  void clear_inputs() {
+    dut->s_rec_valid = 0;
+    dut->s_rec_obs_valid = 0;
+    dut->s_verdict_valid = 0;
+    dut->s_verdict_conf = 0;
+    dut->s_cevt_valid = 0;
+    dut->ctx_switch = 0;
+  }
+
+  void tick() {
+    dut->clk = 1;
+    dut->eval();
+    dut->clk = 0;
+    dut->eval();
+    now++;
+  }
+
+  void reset(const Config &cfg) {
+    clear_inputs();
+    gen = 0;
+    dut->ctx_gen = 0;
+    configure(cfg);
+    dut->rst_n = 0;
+    for (int i = 0; i < 4; i++) tick();
+    dut->rst_n = 1;
+    got[0] = Outputs();
+    got[1] = Outputs();
+    got_cnt = Counts();
+    activity.clear();
+    bad_gen = 0;
+  }
+
+  void configure(const Config &cfg) {
+    dut->ctrl_direct_en = cfg.direct_en;
+    dut->ctrl_runahead_en = cfg.runahead_en;
+    dut->ctrl_hop_en = cfg.hop_en;
+    dut->ctrl_k_limit = cfg.k_limit;
+    int n = 0;
+    for (int i = 0; i < 32; i++) {
+      put(dut->s_hop_valid, i, 1, 0);
+      put(dut->s_hop_parked, i, 1, 0);
+    }
+    for (int index = 0; index < kEntries && n < 32; index++) {
+      if (!cfg.hop_active[index]) continue;
+      put(dut->s_hop_valid, n, 1, 1);
+      put(dut->s_hop_parked, n, 1, cfg.hop_parked[index]);
+      put(dut->s_hop_index, n * 9, 9, index);
+      n++;
+    }
+  }
+
+  void drive_record(int lane, const Record &r) {
+    put(dut->s_rec_valid, lane, 1, 1);
+    put(dut->s_rec_hash, lane * 16, 16, r.hash);
+    put(dut->s_rec_va, lane * 64, 64, r.va);
+    put(dut->s_rec_value, lane * 64, 64, r.value);
+    put(dut->s_rec_funct3, lane * 3, 3, r.funct3);
+    put(dut->s_rec_int, lane, 1, r.is_int);
+    put(dut->s_rec_stamp, lane * 10, 10, r.stamp);
+    put(dut->s_rec_gen, lane * 4, 4, gen);
+    put(dut->s_rec_obs_valid, lane, 1, r.obs_valid);
+    put(dut->s_rec_obs_hash, lane * 16, 16, r.obs_hash);
+    put(dut->s_rec_obs_stamp, lane * 10, 10, r.obs_stamp);
+  }
+
+  void sample() {
+    for (int b = 0; b < 2; b++) {
+      int any = 0;
+      if (get(dut->m_cand_valid, b, 1)) {
+        got[b].cand.push_back({get(dut->m_cand_va, b * 64, 64), bool(get(dut->m_cand_va_ok, b, 1)),
+                               uint16_t(get(dut->m_cand_pf_id, b * 12, 12))});
+        if (int(get(dut->m_cand_gen, b * 4, 4)) != gen) bad_gen++;
+        any = 1;
+      }
+      if (get(dut->m_alloc_valid, b, 1)) {
+        Alloc a{};
+        a.kind = get(dut->m_alloc_kind, b * 2, 2);
+        a.index = get(dut->m_alloc_index, b * 9, 9);
+        a.va = get(dut->m_alloc_va, b * 64, 64);
+        a.ok = get(dut->m_alloc_va_ok, b, 1);
+        a.funct3 = get(dut->m_alloc_funct3, b * 3, 3);
+        a.slot_valid = get(dut->m_alloc_slot_valid, b * 4, 4);
+        a.slot_self = get(dut->m_alloc_slot_self, b * 4, 4);
+        for (int s = 0; s < 4; s++) {
+          a.alpha[s] = get(dut->m_alloc_slot_alpha, (b * 4 + s) * 2, 2);
+          a.beta[s] = sext(get(dut->m_alloc_slot_beta, (b * 4 + s) * 48, 48), 48);
+        }
+        got[b].alloc.push_back(a);
+        if (int(get(dut->m_alloc_gen, b * 4, 4)) != gen) bad_gen++;
+        any = 1;
+      }
+      if (get(dut->m_probe_valid, b, 1)) {
+        got[b].probe.push_back(
+            {uint16_t(get(dut->m_probe_index, b * 9, 9)), get(dut->m_probe_line, b * 58, 58)});
+        if (int(get(dut->m_probe_gen, b * 4, 4)) != gen) bad_gen++;
+        any = 1;
+      }
+      if (get(dut->m_ra_valid, b, 1)) {
+        got[b].notice.push_back(
+            {uint16_t(get(dut->m_ra_hash, b * 16, 16)), bool(get(dut->m_ra_on, b, 1))});
+      }
+      if (get(dut->m_csel_flip_valid, b, 1)) {
+        got[b].flip.push_back(get(dut->m_csel_flip_index, b * 8, 8));
+      }
+      if (any) activity.push_back({now, b});
+    }
+    uint64_t *f[6] = {&got_cnt.purge,     &got_cnt.expire,     &got_cnt.recognized,
+                      &got_cnt.allocated, &got_cnt.queue_drop, &got_cnt.direct_drop};
+    int idx[6] = {2, 1, 35, 36, 3, 8};
+    for (int i = 0; i < 6; i++) *f[i] += get(dut->m_cnt_inc, idx[i] * 3, 3);
+  }
+
+  // runs a program; switch_at names a cycle with a context switch
+  void run(const Program &p, int tail = 60, int switch_at = -1) {
+    size_t total = p.steps.size() + tail;
+    for (size_t t = 0; t < total; t++) {
+      clear_inputs();
+      if (int(t) == switch_at) {
+        gen = (gen + 1) & 15;
+        dut->ctx_switch = 1;
+        dut->ctx_gen = gen;
+      }
+      if (t < p.steps.size())
+        for (int l = 0; l < 2; l++)
+          if (p.steps[t].valid[l]) drive_record(l, p.steps[t].rec[l]);
+      if (t >= 2 && t - 2 < p.steps.size())
+        for (int l = 0; l < 2; l++)
+          if (p.steps[t - 2].valid[l]) {
+            put(dut->s_verdict_valid, l, 1, 1);
+            put(dut->s_verdict_conf, l, 1, p.steps[t - 2].rec[l].verdict_conf);
+            put(dut->s_verdict_stride, l * 24, 24, uint32_t(p.steps[t - 2].rec[l].stride));
+          }
+      for (auto &e : p.events)
+        if (e.cycle == int(t)) {
+          dut->s_cevt_valid = 1;
+          dut->s_cevt_index = e.index;
+          dut->s_cevt_kind = e.kind;
+        }
+      dut->eval();
+      sample();
+      tick();
+    }
+  }
+};
+
+static void feed(Model &m, const Program &p) {
+  for (size_t t = 0; t < p.steps.size(); t++) {
+    for (auto &e : p.events)
+      if (e.cycle == int(t)) m.event(e.index, e.kind);
+    for (int l = 0; l < 2; l++)
+      if (p.steps[t].valid[l]) m.record(p.steps[t].rec[l]);
+  }
+}
+
+// comparison
+struct Check {
+  std::string name;
+  int fails = 0;
+  void expect(bool ok, const char *what, long long a = 0, long long b = 0) {
+    if (!ok) {
+      if (fails < 8) printf("  [%s] FAIL: %s (%lld vs %lld)\n", name.c_str(), what, a, b);
+      fails++;
+    }
+  }
+};
+
+template <class T, class F>
+static void same_list(Check &c, const char *what, int bank, const std::vector<T> &got,
+                      const std::vector<T> &exp, F show) {
+  size_t n = std::min(got.size(), exp.size());
+  for (size_t i = 0; i < n; i++)
+    if (!(got[i] == exp[i])) {
+      char buf[256];
+      snprintf(buf, sizeof buf, "%s bank %d item %zu differs: got %s exp %s", what, bank, i,
+               show(got[i]).c_str(), show(exp[i]).c_str());
+      c.expect(false, buf);
+      return;
+    }
+  char buf[128];
+  snprintf(buf, sizeof buf, "%s bank %d count", what, bank);
+  c.expect(got.size() == exp.size(), buf, got.size(), exp.size());
+}
+
+static std::string show_cand(const Cand &x) {
+  char b[96];
+  snprintf(b, sizeof b, "{va %016llx ok %d id %03x}", (unsigned long long)x.va, x.ok, x.pf_id);
+  return b;
+}
+static std::string show_alloc(const Alloc &x) {
+  char b[160];
+  snprintf(b, sizeof b, "{kind %d idx %03x va %016llx ok %d slots %x self %x}", x.kind, x.index,
+           (unsigned long long)x.va, x.ok, x.slot_valid, x.slot_self);
+  return b;
+}
+static std::string show_probe(const Probe &x) {
+  char b[64];
+  snprintf(b, sizeof b, "{idx %03x line %llx}", x.index, (unsigned long long)x.line);
+  return b;
+}
+static std::string show_notice(const Notice &x) {
+  char b[64];
+  snprintf(b, sizeof b, "{hash %04x on %d}", x.hash, x.on);
+  return b;
+}
+static std::string show_int(const int &x) { return std::to_string(x); }
+
+// the RTL stream must be the reference stream less exactly the counted drops
+static uint64_t subsequence(Check &c, int bank, const std::vector<Cand> &got,
+                            const std::vector<Cand> &exp) {
+  size_t j = 0;
+  uint64_t skipped = 0;
+  for (size_t i = 0; i < got.size(); i++) {
+    while (j < exp.size() && !(exp[j] == got[i])) {
+      j++;
+      skipped++;
+    }
+    if (j == exp.size()) {
+      c.expect(false, "direct candidate not in the reference stream", bank, i);
+      return skipped;
+    }
+    j++;
+  }
+  return skipped + (exp.size() - j);
+}
+
+static void compare(Check &c, Bench &bench, Model &m, bool direct_drops = false) {
+  uint64_t skipped = 0;
+  for (int b = 0; b < 2; b++) {
+    if (direct_drops)
+      skipped += subsequence(c, b, bench.got[b].cand, m.out[b].cand);
+    else
+      same_list(c, "direct candidate", b, bench.got[b].cand, m.out[b].cand, show_cand);
+    same_list(c, "allocation", b, bench.got[b].alloc, m.out[b].alloc, show_alloc);
+    same_list(c, "probe", b, bench.got[b].probe, m.out[b].probe, show_probe);
+    same_list(c, "run-ahead notice", b, bench.got[b].notice, m.out[b].notice, show_notice);
+    same_list(c, "chain-select flip", b, bench.got[b].flip, m.out[b].flip, show_int);
+  }
+  c.expect(bench.got_cnt.purge == m.cnt.purge, "OB purge count", bench.got_cnt.purge, m.cnt.purge);
+  c.expect(bench.got_cnt.expire == m.cnt.expire, "OB expire count", bench.got_cnt.expire,
+           m.cnt.expire);
+  c.expect(bench.got_cnt.recognized == m.cnt.recognized, "recognized count",
+           bench.got_cnt.recognized, m.cnt.recognized);
+  c.expect(bench.got_cnt.allocated == m.cnt.allocated, "links allocated count",
+           bench.got_cnt.allocated, m.cnt.allocated);
+  c.expect(bench.got_cnt.queue_drop == 0, "link queue drops", bench.got_cnt.queue_drop, 0);
+  c.expect(bench.got_cnt.direct_drop == skipped, "direct buffer drops", bench.got_cnt.direct_drop,
+           skipped);
+  c.expect(bench.bad_gen == 0, "outputs of an old generation", bench.bad_gen, 0);
+}
+
+static Config base_config() {
+  Config cfg;
+  cfg.hop_en = false;
+  cfg.runahead_en = false;
+  return cfg;
+}
+
+// tests
+const uint16_t P = 0x1235;
+const uint16_t Q = 0x3457;
+const uint16_t C = 0x4562;
+const uint16_t D = 0x78a0;
+
+static int test_pairing(Bench &bench) {
+  Check c{"stamp pairing"};
+  Config cfg = base_config();
+  bench.reset(cfg);
+  Model m;
+  m.cfg = cfg;
+  Program p;
+  const int64_t beta = 0x18;
+  auto v = [](int i) { return uint64_t(0x40000000 + i * 0x40); };
+  std::set<uint64_t> truth;
+  uint16_t sp[40];
+  for (int i = 0; i < 24; i++) truth.insert(v(i) + beta);
+  for (int i = 0; i < 12; i++) {
+    if (i == 8) {
+      sp[i] = p.next_stamp();  // producer record dropped
+    } else {
+      sp[i] = p.producer(P, 0x9000 + 8 * i, v(i));
+    }
+    p.cycle();
+    p.consumer(C, v(i) + beta, P, sp[i]);
+    p.gap(2);
+  }
+  // consumer 12 retires after producer 13
+  sp[12] = p.producer(P, 0x9000 + 8 * 12, v(12));
+  p.gap(2);
+  sp[13] = p.producer(P, 0x9000 + 8 * 13, v(13));
+  p.gap(2);
+  p.consumer(C, v(12) + beta, P, sp[12]);
+  p.gap(2);
+  p.consumer(C, v(13) + beta, P, sp[13]);
+  p.gap(2);
+  for (int i = 14; i < 20; i++) {
+    sp[i] = p.producer(P, 0x9000 + 8 * i, v(i));
+    p.cycle();
+    p.consumer(C, v(i) + beta, P, sp[i]);
+    p.gap(2);
+  }
+  feed(m, p);
+  bench.run(p);
+  compare(c, bench, m);
+  c.expect(m.cnt.purge == 3, "reference purge count", m.cnt.purge, 3);
+  for (auto &x : bench.got[1].cand) c.expect(truth.count(x.va) == 1, "candidate off the link", x.va);
+  c.expect(bench.got[1].cand.size() >= 10, "too few candidates", bench.got[1].cand.size(), 10);
+  return c.fails;
+}
+
+static int test_beta48(Bench &bench) {
+  Check c{"beta at the 48-bit sign"};
+  Config cfg = base_config();
+  bench.reset(cfg);
+  Model m;
+  m.cfg = cfg;
+  Program p;
+  const int64_t beta = (int64_t(1) << 47) - 0x40;
+  const int64_t marker = -(int64_t(1) << 47);
+  auto v = [](int i) { return uint64_t(0x1000 * (i + 1)); };
+  uint16_t s;
+  for (int i = 0; i < 8; i++) {
+    s = p.producer(P, 0x100 + 8 * i, v(i));
+    p.cycle();
+    p.consumer(C, v(i) + beta, P, s);
+    p.consumer(D, v(i) + marker, P, s);
+    p.gap(2);
+  }
+  // the value runs past the signed range of the sum
+  const uint64_t big = 0x7fffffffffffff00ull;
+  s = p.producer(P, 0x200, big);
+  p.gap(2);
+  p.consumer(C, big + beta, P, s);  // beta_i wraps past 2^47
+  p.gap(2);
+  s = p.producer(P, 0x208, v(9));
+  p.gap(2);
+  p.consumer(C, v(9) + beta, P, s);
+  p.gap(2);
+  s = p.producer(P, 0x210, v(10));
+  p.gap(4);
+  feed(m, p);
+  bench.run(p);
+  compare(c, bench, m);
+  bool overflow_seen = false;
+  for (auto &x : bench.got[1].cand) {
+    if (x.va == big + uint64_t(beta)) overflow_seen = !x.ok;
+    c.expect(x.va != v(0) + uint64_t(marker), "candidate from the marker beta", x.va);
+  }
+  c.expect(overflow_seen, "overflowing candidate without va_ok = 0");
+  // the wrapped observation leaves alpha 1 unusable, so the last two ops predict nothing
+  int last_id_count = 0;
+  for (auto &x : bench.got[1].cand)
+    if (x.va == v(9) + uint64_t(beta) || x.va == v(10) + uint64_t(beta)) last_id_count++;
+  c.expect(last_id_count == 0, "prediction after an unusable beta", last_id_count, 0);
+  return c.fails;
+}
+
+static int test_back_to_back(Bench &bench) {
+  Check c{"same-entry back-to-back ops"};
+  Config cfg = base_config();
+  cfg.runahead_en = true;
+  bench.reset(cfg);
+  Model m;
+  m.cfg = cfg;
+  Program p;
+  std::mt19937 rng(7);
+  uint16_t sp = 0, sq = 0;
+  uint64_t vp = 0x5000, vq = 0x9000;
+  // consumer of the previous instance first, producer second, every cycle
+  for (int i = 0; i < 24; i++) {
+    if (i > 0) p.consumer(C, vp + 0x20, P, sp);
+    vp += 0x40;
+    sp = p.producer(P, 0x7000 + 8 * i, vp, (rng() % 4) == 0, 8);
+    p.cycle();
+  }
+  // two entries of one bank alternate every cycle
+  for (int i = 0; i < 24; i++) {
+    if (i & 1) {
+      p.consumer(D, 4 * vq + 0x100, Q, sq);
+      vq += 3;
+      sq = p.producer(Q, 0xa000 + 8 * i, vq);
+    } else {
+      p.consumer(C, vp + 0x20, P, sp);
+      vp += 0x40;
+      sp = p.producer(P, 0x7000 + 8 * i, vp);
+    }
+    p.cycle();
+  }
+  feed(m, p);
+  bench.run(p);
+  compare(c, bench, m);
+  c.expect(bench.got[1].cand.size() > 20, "too few candidates", bench.got[1].cand.size(), 20);
+  return c.fails;
+}
+
+static int test_self_loop(Bench &bench) {
+  Check c{"one-PC self-link loop at 1.33 ops per cycle"};
+  Config cfg = base_config();
+  bench.reset(cfg);
+  Model m;
+  m.cfg = cfg;
+  Program p;
+  uint64_t node = 0x100000;
+  uint16_t prev = 0;
+  // list walk, p = p->next with nodes 64 bytes apart, lanes 2, 1, 1
+  auto walk = [&](Program &prog, int count) {
+    for (int i = 0; i < count; i++) {
+      Record r;
+      r.hash = P;
+      r.va = node;
+      r.value = node + 0x40;
+      r.stamp = prog.next_stamp();
+      r.obs_valid = (i > 0);
+      r.obs_hash = P;
+      r.obs_stamp = prev;
+      prev = r.stamp;
+      node += 0x40;
+      prog.add(r);
+      if (i % 4 == 1 || i % 4 == 2 || i % 4 == 3) prog.cycle();
+    }
+  };
+  walk(p, 85);
+  feed(m, p);
+  bench.run(p, 80);
+  compare(c, bench, m);
+  c.expect(bench.got[1].cand.size() > 70, "too few candidates", bench.got[1].cand.size(), 70);
+
+  // a longer burst overflows the queue; compare drops with a queue count
+  Check d{"self-link burst past the queue depth"};
+  bench.reset(cfg);
+  Program q;
+  prev = 0;
+  walk(q, 240);
+  bench.run(q, 120);
+  int occupancy = 0, drops = 0;
+  for (auto &st : q.steps) {
+    int ops = st.valid[0] + st.valid[1];
+    int served = (occupancy > 0 || ops > 0) ? 1 : 0;
+    int arrive = ops;
+    occupancy += arrive - served;
+    if (occupancy > 32) {
+      drops += occupancy - 32;
+      occupancy = 32;
+    }
+    if (occupancy < 0) occupancy = 0;
+  }
+  d.expect(std::llabs((long long)bench.got_cnt.queue_drop - drops) <= 4, "queue drops",
+           bench.got_cnt.queue_drop, drops);
+  d.expect(bench.got_cnt.queue_drop > 0, "no queue drop in an overflowing burst");
+  return c.fails + d.fails;
+}
+
+static int test_hysteresis(Bench &bench) {
+  Check c{"hysteresis allocation"};
+  Config cfg = base_config();
+  bench.reset(cfg);
+  Model m;
+  m.cfg = cfg;
+  Program p;
+  const uint16_t p2 = P ^ 0x2a00;  // same index, other tag
+  uint16_t s;
+  for (int i = 0; i < 8; i++) {
+    s = p.producer(P, 0x100 + 8 * i, 0x8000 + 0x40 * i);
+    p.gap(1);
+    p.consumer(C, 0x8000 + 0x40 * i + 0x10, P, s);
+    p.gap(2);
+  }
+  uint64_t allocs_before = 1;
+  for (int i = 0; i < 4; i++) {
+    s = p.producer(p2, 0x300 + 8 * i, 0x20000 + 0x80 * i);
+    p.gap(1);
+    p.consumer(D, 0x20000 + 0x80 * i + 0x8, p2, s);
+    p.gap(2);
+  }
+  feed(m, p);
+  bench.run(p);
+  compare(c, bench, m);
+  // first conflict clears the bit, the second replaces the entry
+  c.expect(bench.got_cnt.allocated == allocs_before + 1, "allocations", bench.got_cnt.allocated,
+           allocs_before + 1);
+  return c.fails;
+}
+
+static int test_flip(Bench &bench) {
+  Check c{"chain-select flip"};
+  Config cfg = base_config();
+  bench.reset(cfg);
+  Model m;
+  m.cfg = cfg;
+  Program p;
+  uint16_t s;
+  std::mt19937_64 rng(11);
+  for (int i = 0; i < 14; i++) {
+    s = p.producer(P, 0x100 + 8 * i, 0x8000 + 0x40 * i);
+    p.gap(1);
+    uint64_t va = (i < 7) ? 0x8000 + 0x40 * i + 0x10 : (rng() & 0xffffffffff0ull);
+    p.consumer(C, va, P, s);
+    p.gap(2);
+  }
+  feed(m, p);
+  bench.run(p);
+  compare(c, bench, m);
+  // Q reaches 3 by instance 6; mismatches at 7, 8 and 9 are applied by ops 8, 9 and 10
+  c.expect(bench.got[1].flip.size() >= 1 && bench.got[1].flip[0] == (C & 255), "first flip index",
+           bench.got[1].flip.empty() ? -1 : bench.got[1].flip[0], C & 255);
+  c.expect(m.out[1].flip.size() == 4, "reference flip count", m.out[1].flip.size(), 4);
+  return c.fails;
+}
+
+static int test_runahead(Bench &bench) {
+  Check c{"run-ahead, proven flag and K steps"};
+  Config cfg = base_config();
+  cfg.runahead_en = true;
+  bench.reset(cfg);
+  Model m;
+  m.cfg = cfg;
+  Program p;
+  const int index = P & 511;
+  uint16_t s;
+  int i = 0;
+  auto iteration = [&](int count) {
+    for (int n = 0; n < count; n++, i++) {
+      s = p.producer(P, 0x6000 + 8 * i, 100 + 7 * i, true, 8);
+      p.gap(1);
+      p.consumer(C, 0x40000 + 8 * (100 + 7 * i), P, s);
+      p.gap(2);
+    }
+  };
+  iteration(7);
+  p.event(index, 2);  // word: run-ahead proven
+  iteration(2);
+  p.event(index, 0);  // late: K steps to 2
+  iteration(2);
+  p.event(index, 1);  // duplicate: K steps to 3, proof withdrawn
+  iteration(2);
+  feed(m, p);
+  bench.run(p);
+  compare(c, bench, m);
+  // instances 5 and 6 use K = 1, after the late event K = 2, after the duplicate K = 3
+  const int distance[8] = {8, 8, 8, 8, 16, 16, 24, 24};
+  c.expect(bench.got[1].alloc.size() == 8, "run-ahead allocations", bench.got[1].alloc.size(), 8);
+  for (size_t j = 0; j < bench.got[1].alloc.size() && j < 8; j++) {
+    long long d = (long long)(bench.got[1].alloc[j].va - (0x6000 + 8 * (5 + j)));
+    c.expect(d == distance[j], "run-ahead distance", d, distance[j]);
+  }
+  // direct candidates stop while the run-ahead is proven
+  c.expect(bench.got[1].cand.size() == 4, "direct candidates", bench.got[1].cand.size(), 4);
+  return c.fails;
+}
+
+static int test_hop(Bench &bench) {
+  Check c{"hop allocation, grant and hop line"};
+  Config cfg = base_config();
+  cfg.hop_en = true;
+  int fails = 0;
+  for (int mode = 0; mode < 3; mode++) {
+    Config k = cfg;
+    k.hop_active[P & 511] = (mode > 0);
+    k.hop_parked[P & 511] = (mode == 2);
+    bench.reset(k);
+    Model m;
+    m.cfg = k;
+    Program p;
+    uint64_t node = 0x200000;
+    uint16_t prev = 0;
+    for (int i = 0; i < 10; i++) {
+      Record r;
+      r.hash = P;
+      r.va = node;
+      r.value = node + 0x100;
+      r.stamp = p.next_stamp();
+      r.obs_valid = (i > 0);
+      r.obs_hash = P;
+      r.obs_stamp = prev;
+      prev = r.stamp;
+      p.add(r);
+      p.cycle();
+      p.consumer(C, node + 0x100 + 0x20, P, r.stamp);  // same line as the next node
+      p.consumer(D, node + 0x100 + 0x100000, P, r.stamp);
+      node += 0x100;
+      p.gap(2);
+    }
+    feed(m, p);
+    bench.run(p);
+    compare(c, bench, m);
+    int kinds[3] = {};
+    for (auto &a : bench.got[1].alloc) kinds[a.kind & 3]++;
+    if (mode == 0) c.expect(kinds[1] > 0, "no hop allocation");
+    if (mode == 1) c.expect(bench.got[1].alloc.empty(), "allocation while a chase runs");
+    if (mode == 2) c.expect(kinds[2] > 0, "no grant for a parked chase");
+    // with a chase running or starting, only the far consumer D may leave
+    for (auto &x : bench.got[1].cand) c.expect(x.va >= 0x300000, "candidate in the hop line", x.va);
+    c.expect(!bench.got[1].cand.empty(), "no candidate of the far consumer");
+    fails += c.fails;
+    c.fails = 0;
+  }
+  return fails;
+}
+
+static int test_context_switch(Bench &bench) {
+  Check c{"context switch"};
+  Config cfg = base_config();
+  bench.reset(cfg);
+  Program p;
+  uint64_t node = 0x300000;
+  uint16_t prev = 0;
+  for (int i = 0; i < 100; i++) {
+    Record r;
+    r.hash = P;
+    r.va = node;
+    r.value = node + 0x40;
+    r.stamp = p.next_stamp();
+    r.obs_valid = (i > 0);
+    r.obs_hash = P;
+    r.obs_stamp = prev;
+    prev = r.stamp;
+    node += 0x40;
+    p.add(r);
+  }
+  int switch_at = int(p.steps.size());
+  p.gap(10);
+  uint64_t base = bench.now;
+  bench.run(p, 20, switch_at);
+  int late = 0;
+  for (auto &a : bench.activity)
+    if (a.first >= base + switch_at) late++;
+  c.expect(late == 0, "output after the switch from records before it", late, 0);
+  c.expect(bench.bad_gen == 0, "output of the old generation", bench.bad_gen, 0);
+  c.expect(bench.got_cnt.queue_drop > 0, "queue did not fill before the switch");
+  return c.fails;
+}
+
+struct Producer {
+  uint16_t hash;
+  bool self;
+  int self_alpha;
+  int64_t self_beta;
+  std::vector<uint16_t> cons;
+  std::vector<int> alpha;
+  std::vector<int64_t> beta;
+  std::vector<bool> fp;
+  uint64_t value;
+  uint64_t step;
+  bool conf;
+  int32_t stride;
+  uint16_t last_stamp;
+  uint64_t last_value;
+  uint64_t va;
+};
+
+static int test_random(Bench &bench) {
+  Check c{"random traffic, seed 20261"};
+  std::mt19937_64 rng(20261);
+  Config cfg;
+  cfg.hop_en = true;
+  cfg.runahead_en = true;
+  cfg.k_limit = 6;
+  std::vector<Producer> prods;
+  for (int i = 0; i < 5; i++) {
+    Producer pr{};
+    pr.hash = uint16_t(rng());
+    pr.self = (rng() % 3) == 0;
+    pr.self_alpha = 0;
+    pr.self_beta = 8 * (rng() % 4);
+    int n = 1 + rng() % 2;
+    for (int k = 0; k < n; k++) {
+      pr.cons.push_back(uint16_t(rng()) | 0x8000);
+      pr.alpha.push_back(rng() % 4);
+      int64_t b = int64_t(rng() % 0x100000) - 0x80000;
+      if (rng() % 6 == 0) b = (int64_t(1) << 47) - 1 - int64_t(rng() % 0x4000);
+      if (rng() % 6 == 0) b = -(int64_t(1) << 47) + 1 + int64_t(rng() % 0x4000);
+      pr.beta.push_back(b);
+      pr.fp.push_back(rng() % 5 == 0);
+    }
+    pr.value = 0x10000 + (rng() % 0x10000) * 64;
+    pr.step = 8 * (1 + rng() % 16);
+    pr.conf = rng() % 2;
+    pr.stride = int32_t(8 * (1 + rng() % 8));
+    pr.va = 0x100000 * (i + 1);
+    cfg.hop_active[pr.hash & 511] = (rng() % 4 == 0);
+    cfg.hop_parked[pr.hash & 511] = (rng() % 2 == 0);
+    prods.push_back(pr);
+  }
+  bench.reset(cfg);
+  Model m;
+  m.cfg = cfg;
+  Program p;
+  struct Pending {
+    int delay;
+    Record r;
+  };
+  std::vector<Pending> later;
+  for (int it = 0; it < 2500; it++) {
+    Producer &pr = prods[rng() % prods.size()];
+    bool noise = (rng() % 20) == 0;
+    uint64_t v = noise ? rng() : pr.value;
+    pr.value += pr.step;
+    uint16_t stamp;
+    if (rng() % 25 == 0) {
+      stamp = p.next_stamp();  // record dropped
+    } else {
+      Record r;
+      r.hash = pr.hash;
+      r.value = v;
+      r.stamp = stamp = p.next_stamp();
+      r.verdict_conf = pr.conf ^ (rng() % 10 == 0);
+      r.stride = pr.stride;
+      if (pr.self && it > 0) {
+        r.obs_valid = true;
+        r.obs_hash = pr.hash;
+        r.obs_stamp = pr.last_stamp;
+        r.va = uint64_t((int64_t(pr.last_value) << pr.self_alpha) + pr.self_beta);
+      } else {
+        r.va = pr.va;
+        pr.va += pr.stride;
+      }
+      p.add(r);
+    }
+    pr.last_stamp = stamp;
+    pr.last_value = v;
+    for (size_t k = 0; k < pr.cons.size(); k++) {
+      Record cr;
+      cr.hash = pr.cons[k];
+      cr.va = uint64_t((int64_t(v) << pr.alpha[k]) + pr.beta[k]);
+      if (rng() % 25 == 0) cr.va = rng();
+      cr.value = rng();
+      cr.is_int = !pr.fp[k];
+      cr.obs_valid = true;
+      cr.obs_hash = pr.hash;
+      cr.obs_stamp = stamp;
+      later.push_back({int(rng() % 3), cr});
+    }
+    // retire consumers whose delay ran out, then idle a little
+    std::vector<Pending> keep;
+    for (auto &x : later) {
+      if (x.delay-- <= 0) {
+        if (x.r.is_int) x.r.stamp = p.next_stamp();
+        p.add(x.r);
+      } else {
+        keep.push_back(x);
+      }
+    }
+    later = keep;
+    if (rng() % 2) p.cycle();
+    if (rng() % 3 == 0) p.gap(1 + rng() % 2);
+  }
+  feed(m, p);
+  bench.run(p, 80);
+  compare(c, bench, m, true);
+  size_t cands = bench.got[0].cand.size() + bench.got[1].cand.size();
+  size_t allocs = bench.got[0].alloc.size() + bench.got[1].alloc.size();
+  printf("  random: %zu records in %zu cycles, %zu direct candidates (%llu dropped), "
+         "%zu chase allocations, %llu recognized, %llu purged\n",
+         (size_t)2500, p.steps.size(), cands, (unsigned long long)bench.got_cnt.direct_drop, allocs,
+         (unsigned long long)m.cnt.recognized, (unsigned long long)m.cnt.purge);
+  c.expect(cands > 500, "too few candidates in the random run", cands, 500);
+  return c.fails;
+}
+
+int main(int argc, char **argv) {
+  VerilatedContext ctx;
+  ctx.commandArgs(argc, argv);
+  ctx.randReset(2);
+  Bench bench(&ctx);
+  struct Test {
+    const char *name;
+    std::function<int(Bench &)> fn;
+  };
+  std::vector<Test> tests = {
+      {"stamp_pairing", test_pairing},   {"beta48", test_beta48},
+      {"back_to_back", test_back_to_back}, {"self_loop", test_self_loop},
+      {"hysteresis", test_hysteresis},   {"flip", test_flip},
+      {"runahead", test_runahead},       {"hop", test_hop},
+      {"context_switch", test_context_switch}, {"random", test_random},
+  };
+  int passed = 0, failed = 0;
+  for (auto &t : tests) {
+    int fails = t.fn(bench);
+    printf("%-16s %s\n", t.name, fails ? "FAIL" : "pass");
+    if (fails)
+      failed++;
+    else
+      passed++;
+  }
+  if (ctx.gotError()) failed++;
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,26 @@
+`include "mpf_defs.vh"
+
+module mpf_link_count (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire [               7:0] inc,
+    output wire [`MPF_CNT_INC_W-1:0] out
+);
+
+  localparam [7:0] FIELD_MAX = (1 << `MPF_CNT_INC_W) - 1;
+
+  reg  [7:0] rest_reg;
+  wire [7:0] total = rest_reg + inc;
+  wire [7:0] sent = (total > FIELD_MAX) ? FIELD_MAX : total;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rest_reg <= 8'd0;
+    end else begin
+      rest_reg <= total - sent;
+    end
+  end
+
+  assign out = sent[`MPF_CNT_INC_W-1:0];
+
+endmodule

@@ -1,0 +1,148 @@
+`include "mpf_defs.vh"
+
+module mpf_link_direct #(
+    parameter integer DEPTH = 4
+) (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  clear,
+    input wire [`MPF_GEN_W-1:0] ctx_gen,
+
+    // predicting slots of one op
+    input wire [          `MPF_LINK_SLOTS-1:0] in_valid,
+    input wire [`MPF_LINK_SLOTS*`MPF_VA_W-1:0] in_va,
+    input wire [          `MPF_LINK_SLOTS-1:0] in_va_ok,
+    input wire [          `MPF_LINK_IDX_W-1:0] in_index,
+    input wire [               `MPF_GEN_W-1:0] in_gen,
+    input wire                                 in_kill,
+    input wire [           `MPF_VA_LINE_W-1:0] in_kill_line,
+
+    output wire                    m_valid,
+    output wire [   `MPF_VA_W-1:0] m_va,
+    output wire                    m_va_ok,
+    output wire [`MPF_PF_ID_W-1:0] m_pf_id,
+    output wire [  `MPF_GEN_W-1:0] m_gen,
+
+    output reg [2:0] drop_count
+);
+
+  localparam integer S = `MPF_LINK_SLOTS;
+  localparam integer VW = `MPF_VA_W;
+  localparam integer LW = `MPF_VA_LINE_W;
+  localparam integer PW = `MPF_PF_ID_W;
+  localparam integer GW = `MPF_GEN_W;
+  localparam integer ITEM_W = VW + 1 + PW + GW;
+
+  integer s;
+  integer t;
+
+  // candidate stage
+  reg [S-1:0] valid_reg;
+  reg [S*VW-1:0] va_reg;
+  reg [S-1:0] va_ok_reg;
+  reg [`MPF_LINK_IDX_W-1:0] index_reg;
+  reg [GW-1:0] gen_reg;
+  reg kill_reg;
+  reg [LW-1:0] kill_line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      valid_reg <= {S{1'b0}};
+    end else begin
+      valid_reg <= in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    va_reg        <= in_va;
+    va_ok_reg     <= in_va_ok;
+    index_reg     <= in_index;
+    gen_reg       <= in_gen;
+    kill_reg      <= in_kill;
+    kill_line_reg <= in_kill_line;
+  end
+
+  // one candidate per line, lowest slot first, none in the hop line
+  reg [S-1:0] keep;
+  reg [ITEM_W*S-1:0] item;
+  always @(*) begin
+    for (s = 0; s < S; s = s + 1) begin
+      keep[s] = valid_reg[s] && !(kill_reg && va_reg[s*VW+`MPF_LINE_OFF_W+:LW] == kill_line_reg);
+      for (t = 0; t < s; t = t + 1) begin
+        if (valid_reg[t] &&
+            va_reg[t*VW+`MPF_LINE_OFF_W+:LW] == va_reg[s*VW+`MPF_LINE_OFF_W+:LW]) begin
+          keep[s] = 1'b0;
+        end
+      end
+      item[s*ITEM_W+:ITEM_W] = {
+        gen_reg, 1'b1, index_reg, s[`MPF_LINK_SLOT_W-1:0], va_ok_reg[s], va_reg[s*VW+:VW]
+      };
+    end
+  end
+
+  // buffer, bypassed when empty
+  reg [ITEM_W-1:0] buf_reg[0:DEPTH-1];
+  reg [1:0] head_reg;
+  reg [1:0] tail_reg;
+  reg [2:0] count_reg;
+  reg [2:0] pushes;
+  reg [S-1:0] push;
+  reg [2*S-1:0] push_ptr;
+  reg [ITEM_W-1:0] first;
+  reg bypass;
+  reg [2:0] room;
+
+  always @(*) begin
+    bypass = 1'b0;
+    first = {ITEM_W{1'b0}};
+    pushes = 3'd0;
+    drop_count = 3'd0;
+    room = DEPTH[2:0] - count_reg + ((count_reg != 3'd0) ? 3'd1 : 3'd0);
+    for (s = 0; s < S; s = s + 1) begin
+      push[s] = 1'b0;
+      push_ptr[s*2+:2] = tail_reg + pushes[1:0];
+      if (keep[s]) begin
+        if (count_reg == 3'd0 && !bypass) begin
+          bypass = 1'b1;
+          first  = item[s*ITEM_W+:ITEM_W];
+        end else if (pushes < room) begin
+          push[s] = 1'b1;
+          pushes  = pushes + 3'd1;
+        end else begin
+          drop_count = drop_count + 3'd1;
+        end
+      end
+    end
+  end
+
+  wire [ITEM_W-1:0] out_item = (count_reg != 3'd0) ? buf_reg[head_reg] : first;
+  wire out_valid = (count_reg != 3'd0) || bypass;
+  wire pop = (count_reg != 3'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      head_reg  <= 2'd0;
+      tail_reg  <= 2'd0;
+      count_reg <= 3'd0;
+    end else begin
+      head_reg  <= head_reg + {1'b0, pop};
+      tail_reg  <= tail_reg + pushes[1:0];
+      count_reg <= count_reg + pushes - {2'b00, pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (s = 0; s < S; s = s + 1) begin
+      if (push[s]) begin
+        buf_reg[push_ptr[s*2+:2]] <= item[s*ITEM_W+:ITEM_W];
+      end
+    end
+  end
+
+  assign m_valid = out_valid && out_item[ITEM_W-1-:GW] == ctx_gen;
+  assign m_va = out_item[VW-1:0];
+  assign m_va_ok = out_item[VW];
+  assign m_pf_id = out_item[VW+1+:PW];
+  assign m_gen = out_item[ITEM_W-1-:GW];
+
+endmodule

@@ -1,0 +1,330 @@
+`include "mpf_defs.vh"
+
+module mpf_link_ob #(
+    parameter integer SEQ_W = 8
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+    input wire [SEQ_W-1:0] seq,
+
+    // registered observations of the group one cycle past its DT cycle
+    input wire [             `MPF_REC_LANES-1:0] stg_valid,
+    input wire [ `MPF_REC_LANES*`MPF_HASH_W-1:0] stg_prod_hash,
+    input wire [`MPF_REC_LANES*`MPF_STAMP_W-1:0] stg_prod_stamp,
+    input wire [ `MPF_REC_LANES*`MPF_HASH_W-1:0] stg_cons_hash,
+    input wire [   `MPF_REC_LANES*`MPF_VA_W-1:0] stg_va,
+    input wire [                      SEQ_W-1:0] stg_seq,
+
+    // producer test for the records of the same group
+    input  wire [`MPF_REC_LANES*`MPF_HASH_W-1:0] look_hash,
+    output wire [            `MPF_REC_LANES-1:0] look_has,
+
+    // selection for the op in each bank's second stage
+    input  wire [                             `MPF_REC_LANES-1:0] op_valid,
+    input  wire [                 `MPF_REC_LANES*`MPF_HASH_W-1:0] op_hash,
+    input  wire [                       `MPF_REC_LANES*SEQ_W-1:0] op_seq,
+    input  wire [                             `MPF_REC_LANES-1:0] op_lane,
+    input  wire [                             `MPF_REC_LANES-1:0] op_group,
+    output wire [         `MPF_REC_LANES*(`MPF_OB_ENTRIES+1)-1:0] cand_vec,
+    output wire [             `MPF_REC_LANES*`MPF_LINK_SLOTS-1:0] sel_valid,
+    output wire [           `MPF_REC_LANES*`MPF_LINK_SLOTS*5-1:0] sel_pos,
+    output wire [`MPF_REC_LANES*`MPF_LINK_SLOTS*`MPF_STAMP_W-1:0] sel_stamp,
+    output wire [ `MPF_REC_LANES*`MPF_LINK_SLOTS*`MPF_HASH_W-1:0] sel_cons_hash,
+    output wire [   `MPF_REC_LANES*`MPF_LINK_SLOTS*`MPF_VA_W-1:0] sel_va,
+
+    // entries used or purged by the ops
+    input wire [`MPF_REC_LANES*(`MPF_OB_ENTRIES+1)-1:0] remove,
+
+    output wire [1:0] expire_count
+);
+
+  localparam integer N = `MPF_OB_ENTRIES;
+  localparam integer C = `MPF_OB_ENTRIES + 1;
+  localparam integer L = `MPF_REC_LANES;
+  localparam integer S = `MPF_LINK_SLOTS;
+  localparam integer HW = `MPF_HASH_W;
+  localparam integer TW = `MPF_STAMP_W;
+  localparam integer VW = `MPF_VA_W;
+
+  reg     [    N-1:0] valid_reg;
+  reg     [    N-1:0] old_reg;
+  reg     [   HW-1:0] prod_hash_reg [0:N-1];
+  reg     [   TW-1:0] prod_stamp_reg[0:N-1];
+  reg     [   HW-1:0] cons_hash_reg [0:N-1];
+  reg     [   VW-1:0] va_reg        [0:N-1];
+  reg     [SEQ_W-1:0] seq_reg       [0:N-1];
+  reg     [    N-1:0] lane_reg;
+  // row i has bit j set when entry i is older than entry j
+  reg     [    N-1:0] older_reg     [0:N-1];
+
+  integer             i;
+  integer             j;
+  integer             b;
+  integer             k;
+
+  // producer test
+  reg     [    L-1:0] look_has_c;
+  always @(*) begin
+    for (b = 0; b < L; b = b + 1) begin
+      look_has_c[b] = 1'b0;
+      for (i = 0; i < N; i = i + 1) begin
+        if (valid_reg[i] && prod_hash_reg[i] == look_hash[b*HW+:HW]) begin
+          look_has_c[b] = 1'b1;
+        end
+      end
+    end
+    if (stg_valid[0] && stg_prod_hash[0+:HW] == look_hash[HW+:HW]) begin
+      look_has_c[1] = 1'b1;
+    end
+  end
+  assign look_has = look_has_c;
+
+  // candidates and newest-first selection
+  reg [C*L-1:0] cand_c;
+  reg [S*L-1:0] sel_valid_c;
+  reg [5*S*L-1:0] sel_pos_c;
+  reg [TW*S*L-1:0] sel_stamp_c;
+  reg [HW*S*L-1:0] sel_cons_c;
+  reg [VW*S*L-1:0] sel_va_c;
+  reg [SEQ_W-1:0] age;
+  reg visible;
+  reg [2:0] rank;
+  reg [N-1:0] younger;
+
+  always @(*) begin
+    cand_c = {(C * L) {1'b0}};
+    sel_valid_c = {(S * L) {1'b0}};
+    sel_pos_c = {(5 * S * L) {1'b0}};
+    sel_stamp_c = {(TW * S * L) {1'b0}};
+    sel_cons_c = {(HW * S * L) {1'b0}};
+    sel_va_c = {(VW * S * L) {1'b0}};
+    age = {SEQ_W{1'b0}};
+    visible = 1'b0;
+    rank = 3'd0;
+    younger = {N{1'b0}};
+    for (b = 0; b < L; b = b + 1) begin
+      for (i = 0; i < N; i = i + 1) begin
+        age = op_seq[b*SEQ_W+:SEQ_W] - seq_reg[i];
+        visible = old_reg[i] ||
+            (!age[SEQ_W-1] && !(age == {SEQ_W{1'b0}} && lane_reg[i] >= op_lane[b]));
+        cand_c[b*C+i] = op_valid[b] && valid_reg[i] && visible &&
+            prod_hash_reg[i] == op_hash[b*HW+:HW];
+      end
+      cand_c[b*C+N] = op_valid[b] && op_group[b] && op_lane[b] && stg_valid[0] &&
+          stg_prod_hash[0+:HW] == op_hash[b*HW+:HW];
+
+      // the same-group entry is the newest
+      if (cand_c[b*C+N]) begin
+        sel_valid_c[b*S] = 1'b1;
+        sel_pos_c[(b*S)*5+:5] = N[4:0];
+        sel_stamp_c[(b*S)*TW+:TW] = stg_prod_stamp[0+:TW];
+        sel_cons_c[(b*S)*HW+:HW] = stg_cons_hash[0+:HW];
+        sel_va_c[(b*S)*VW+:VW] = stg_va[0+:VW];
+      end
+      for (i = 0; i < N; i = i + 1) begin
+        younger = cand_c[b*C+:N] & older_reg[i];
+        rank = {2'b00, cand_c[b*C+N]};
+        for (j = 0; j < N; j = j + 1) begin
+          if (younger[j] && rank != 3'd4) begin
+            rank = rank + 3'd1;
+          end
+        end
+        for (k = 0; k < S; k = k + 1) begin
+          if (cand_c[b*C+i] && rank == k[2:0]) begin
+            sel_valid_c[b*S+k] = 1'b1;
+            sel_pos_c[(b*S+k)*5+:5] = i[4:0];
+            sel_stamp_c[(b*S+k)*TW+:TW] = prod_stamp_reg[i];
+            sel_cons_c[(b*S+k)*HW+:HW] = cons_hash_reg[i];
+            sel_va_c[(b*S+k)*VW+:VW] = va_reg[i];
+          end
+        end
+      end
+    end
+  end
+
+  assign cand_vec = cand_c;
+  assign sel_valid = sel_valid_c;
+  assign sel_pos = sel_pos_c;
+  assign sel_stamp = sel_stamp_c;
+  assign sel_cons_hash = sel_cons_c;
+  assign sel_va = sel_va_c;
+
+  // insertion: replace, free entry, or expire the oldest
+  reg [N-1:0] kept;
+  reg [L-1:0] insert;
+  reg [L-1:0] replace;
+  reg [N-1:0] replace_hit[0:L-1];
+  reg [N-1:0] spare;
+  reg [N-1:0] oldest;
+  reg [N-1:0] second;
+  reg [N-1:0] first_free;
+  reg [N-1:0] second_free;
+  reg [N-1:0] target[0:L-1];
+  reg [L-1:0] expire;
+  reg [1:0] older_count;
+  reg [1:0] need;
+  reg [1:0] free_seen;
+
+  always @(*) begin
+    kept = valid_reg & ~remove[0+:N] & ~remove[C+:N];
+    insert[0] = stg_valid[0] && !remove[N] && !remove[C+N];
+    insert[1] = stg_valid[1];
+
+    // a younger same-group observation of the same instance and consumer wins
+    if (insert[1] && stg_prod_hash[0+:HW] == stg_prod_hash[HW+:HW] &&
+        stg_prod_stamp[0+:TW] == stg_prod_stamp[TW+:TW] &&
+        stg_cons_hash[0+:HW] == stg_cons_hash[HW+:HW]) begin
+      insert[0] = 1'b0;
+    end
+
+    for (b = 0; b < L; b = b + 1) begin
+      for (i = 0; i < N; i = i + 1) begin
+        replace_hit[b][i] = kept[i] && prod_hash_reg[i] == stg_prod_hash[b*HW+:HW] &&
+            prod_stamp_reg[i] == stg_prod_stamp[b*TW+:TW] &&
+            cons_hash_reg[i] == stg_cons_hash[b*HW+:HW];
+      end
+      replace[b] = insert[b] && (replace_hit[b] != {N{1'b0}});
+    end
+
+    // expiry candidates exclude entries being replaced
+    spare = kept;
+    for (b = 0; b < L; b = b + 1) begin
+      if (replace[b]) begin
+        spare = spare & ~replace_hit[b];
+      end
+    end
+    for (i = 0; i < N; i = i + 1) begin
+      older_count = 2'd0;
+      for (j = 0; j < N; j = j + 1) begin
+        if (spare[j] && older_reg[j][i] && older_count != 2'd2) begin
+          older_count = older_count + 2'd1;
+        end
+      end
+      oldest[i] = spare[i] && older_count == 2'd0;
+      second[i] = spare[i] && older_count == 2'd1;
+    end
+
+    first_free  = {N{1'b0}};
+    second_free = {N{1'b0}};
+    free_seen   = 2'd0;
+    for (i = 0; i < N; i = i + 1) begin
+      if (!kept[i]) begin
+        if (free_seen == 2'd0) begin
+          first_free[i] = 1'b1;
+        end else if (free_seen == 2'd1) begin
+          second_free[i] = 1'b1;
+        end
+        if (free_seen != 2'd2) begin
+          free_seen = free_seen + 2'd1;
+        end
+      end
+    end
+
+    // new entries take free entries first, then the oldest ones
+    need   = 2'd0;
+    expire = {L{1'b0}};
+    for (b = 0; b < L; b = b + 1) begin
+      target[b] = {N{1'b0}};
+      if (replace[b]) begin
+        target[b] = replace_hit[b];
+      end else if (insert[b]) begin
+        if (need == 2'd0) begin
+          if (free_seen != 2'd0) begin
+            target[b] = first_free;
+          end else begin
+            target[b] = oldest;
+            expire[b] = 1'b1;
+          end
+        end else begin
+          if (free_seen == 2'd2) begin
+            target[b] = second_free;
+          end else if (free_seen == 2'd1) begin
+            target[b] = oldest;
+            expire[b] = 1'b1;
+          end else begin
+            target[b] = second;
+            expire[b] = 1'b1;
+          end
+        end
+        need = need + 2'd1;
+      end
+    end
+  end
+
+  assign expire_count = {1'b0, expire[0]} + {1'b0, expire[1]};
+
+  // flat copy of the age order
+  // verilator lint_off UNUSEDSIGNAL // read only by the bound checker
+  reg [N*N-1:0] older_flat;
+  // verilator lint_on UNUSEDSIGNAL
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      older_flat[i*N+:N] = older_reg[i];
+    end
+  end
+
+  // state update
+  reg [N-1:0] valid_next;
+  reg [N-1:0] older_next [0:N-1];
+  reg [N-1:0] old_next;
+
+  always @(*) begin
+    valid_next = kept;
+    old_next   = old_reg;
+    for (i = 0; i < N; i = i + 1) begin
+      older_next[i] = older_reg[i];
+    end
+
+    // quarter roll of the sequence counter ages the oldest quarter
+    if (seq[SEQ_W-3:0] == {(SEQ_W - 2) {1'b1}}) begin
+      for (i = 0; i < N; i = i + 1) begin
+        if (seq_reg[i][SEQ_W-1:SEQ_W-2] == seq[SEQ_W-1:SEQ_W-2] + 2'd3) begin
+          old_next[i] = 1'b1;
+        end
+      end
+    end
+
+    for (b = 0; b < L; b = b + 1) begin
+      for (i = 0; i < N; i = i + 1) begin
+        if (target[b][i]) begin
+          valid_next[i] = 1'b1;
+          old_next[i]   = 1'b0;
+          older_next[i] = {N{1'b0}};
+          for (j = 0; j < N; j = j + 1) begin
+            if (j != i) begin
+              older_next[j][i] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      valid_reg <= {N{1'b0}};
+      old_reg   <= {N{1'b0}};
+    end else begin
+      valid_reg <= valid_next;
+      old_reg   <= old_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < N; i = i + 1) begin
+      older_reg[i] <= older_next[i];
+      for (b = 0; b < L; b = b + 1) begin
+        if (target[b][i]) begin
+          prod_hash_reg[i]  <= stg_prod_hash[b*HW+:HW];
+          prod_stamp_reg[i] <= stg_prod_stamp[b*TW+:TW];
+          cons_hash_reg[i]  <= stg_cons_hash[b*HW+:HW];
+          va_reg[i]         <= stg_va[b*VW+:VW];
+          seq_reg[i]        <= stg_seq;
+          lane_reg[i]       <= b[0];
+        end
+      end
+    end
+  end
+
+endmodule

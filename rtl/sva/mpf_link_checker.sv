@@ -1,0 +1,136 @@
+`include "mpf_defs.vh"
+
+module mpf_link_checker #(
+    parameter integer ENTRY_W = 955,
+    parameter integer E_SLOTS = 87,
+    parameter integer SLOT_W  = 217
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [`MPF_GEN_W-1:0] ctx_gen,
+
+    input wire [5:0] queue_count_0,
+    input wire [5:0] queue_count_1,
+    input wire [1:0] queue_pop,
+    input wire [1:0] queue_head_valid,
+    input wire [1:0] bypass,
+
+    input wire [1:0] s3_op,
+    input wire [1:0] s3_forward,
+    input wire [1:0] wb_valid,
+    input wire [1:0] index_match,
+    input wire [1:0] write_en,
+    input wire [ENTRY_W-1:0] write_entry_0,
+    input wire [ENTRY_W-1:0] write_entry_1,
+
+    input wire [`MPF_REC_LANES-1:0] m_cand_valid,
+    input wire [`MPF_REC_LANES*`MPF_GEN_W-1:0] m_cand_gen,
+    input wire [`MPF_REC_LANES-1:0] m_alloc_valid,
+    input wire [`MPF_REC_LANES*`MPF_GEN_W-1:0] m_alloc_gen,
+
+    input wire [`MPF_OB_ENTRIES-1:0] ob_valid,
+    input wire [`MPF_OB_ENTRIES*`MPF_OB_ENTRIES-1:0] ob_older
+);
+
+  localparam integer BW = `MPF_BETA_W;
+  localparam [BW-1:0] UNUSABLE = {1'b1, {(BW - 1) {1'b0}}};
+
+  // an unusable beta always carries Q = 0
+  function automatic logic unusable_ok(input logic [ENTRY_W-1:0] entry);
+    unusable_ok = 1'b1;
+    for (int s = 0; s < `MPF_LINK_SLOTS; s++) begin
+      for (int a = 0; a < `MPF_ALPHAS; a++) begin
+        if (entry[E_SLOTS+s*SLOT_W+1+`MPF_HASH_W+a*(BW+2)+:BW] == UNUSABLE &&
+            entry[E_SLOTS+s*SLOT_W+1+`MPF_HASH_W+a*(BW+2)+BW+:2] != 2'd0) begin
+          unusable_ok = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  // age order is a strict order among live entries
+  function automatic logic age_ok(input logic [`MPF_OB_ENTRIES-1:0] valid,
+                                  input logic [`MPF_OB_ENTRIES*`MPF_OB_ENTRIES-1:0] older);
+    age_ok = 1'b1;
+    for (int i = 0; i < `MPF_OB_ENTRIES; i++) begin
+      for (int j = 0; j < `MPF_OB_ENTRIES; j++) begin
+        if (i != j && valid[i] && valid[j] &&
+            older[i*`MPF_OB_ENTRIES+j] == older[j*`MPF_OB_ENTRIES+i]) begin
+          age_ok = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  // bank queues
+  a_queue_0_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count_0 <= `MPF_LINK_QUEUE_DEPTH);
+  a_queue_1_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count_1 <= `MPF_LINK_QUEUE_DEPTH);
+  a_queue_pop_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_pop & ~queue_head_valid) == 2'b00);
+
+  // one table op per bank and cycle
+  a_one_op :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_pop & bypass) == 2'b00);
+
+  // forwarding picks the op that wrote last cycle
+  a_forward_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_op[0] && s3_forward[0] |->
+                   wb_valid[0] && index_match[0]);
+  a_forward_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_op[1] && s3_forward[1] |->
+                   wb_valid[1] && index_match[1]);
+
+  // stored Q and beta
+  a_unusable_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) write_en[0] |-> unusable_ok(write_entry_0));
+  a_unusable_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) write_en[1] |-> unusable_ok(write_entry_1));
+
+  // nothing of an old context leaves
+  a_cand_gen_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cand_valid[0] |->
+                   m_cand_gen[0+:`MPF_GEN_W] == ctx_gen);
+  a_cand_gen_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cand_valid[1] |->
+                   m_cand_gen[`MPF_GEN_W+:`MPF_GEN_W] == ctx_gen);
+  a_alloc_gen_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) m_alloc_valid[0] |->
+                   m_alloc_gen[0+:`MPF_GEN_W] == ctx_gen);
+  a_alloc_gen_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) m_alloc_valid[1] |->
+                   m_alloc_gen[`MPF_GEN_W+:`MPF_GEN_W] == ctx_gen);
+
+  // observation buffer order
+  a_ob_order :
+  assert property (@(posedge clk) disable iff (!rst_n) age_ok(ob_valid, ob_older));
+
+endmodule
+
+bind mpf_link mpf_link_checker u_link_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ctx_gen(ctx_gen),
+    .queue_count_0(g_bank[0].u_queue.count_reg),
+    .queue_count_1(g_bank[1].u_queue.count_reg),
+    .queue_pop(q_pop),
+    .queue_head_valid(q_head_valid),
+    .bypass(bypass),
+    .s3_op({g_bank[1].u_bank.s3_op_reg, g_bank[0].u_bank.s3_op_reg}),
+    .s3_forward({g_bank[1].u_bank.s3_forward_reg, g_bank[0].u_bank.s3_forward_reg}),
+    .wb_valid({g_bank[1].u_bank.wb_valid_reg, g_bank[0].u_bank.wb_valid_reg}),
+    .index_match({
+      g_bank[1].u_bank.wb_index_reg == g_bank[1].u_bank.s3_index,
+      g_bank[0].u_bank.wb_index_reg == g_bank[0].u_bank.s3_index
+    }),
+    .write_en({g_bank[1].u_bank.write_en, g_bank[0].u_bank.write_en}),
+    .write_entry_0(g_bank[0].u_bank.write_entry),
+    .write_entry_1(g_bank[1].u_bank.write_entry),
+    .m_cand_valid(m_cand_valid),
+    .m_cand_gen(m_cand_gen),
+    .m_alloc_valid(m_alloc_valid),
+    .m_alloc_gen(m_alloc_gen),
+    .ob_valid(u_ob.valid_reg),
+    .ob_older(u_ob.older_flat)
+);
