@@ -1,0 +1,408 @@
+mpf_xlat: candidate queues, checks and micro-TLB
+================================================
+
+``mpf_xlat`` takes prefetch and value-read candidates from four sources,
+checks each one, translates it through a 16-entry micro-TLB and hands it to
+``mpf_req`` as a physical line. One candidate is checked per cycle. A
+candidate that hits in the micro-TLB reaches ``m_xreq_valid`` in the cycle
+after it arrives, and a miss waits in a four-entry miss queue while a walk
+goes to the L2 TLB. Every candidate that is not forwarded is counted once,
+and every value read of the current context gets exactly one request or one
+drop notice.
+
+The unit is split into four modules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Contents
+   * - ``mpf_xlat``
+     - Input flags, arbitration, checks, output register, notices, counts
+   * - ``mpf_xlat_queue``
+     - Multi-push shift queue with optional bypass, used for the four
+       candidate queues and the notice queue
+   * - ``mpf_xlat_utlb``
+     - Micro-TLB: CAM lookup, fill and replacement
+   * - ``mpf_xlat_missq``
+     - Miss queue, walk slots, walk request register, response matching
+
+Candidate queues
+----------------
+
+Each source has its own valid-only queue of ``MPF_CAND_QUEUE_DEPTH`` (4)
+entries. The direct queue takes one candidate per link bank lane, so up to two
+per cycle, lane 0 first. An arrival is accepted when it fits in the slots that
+were free at the start of the cycle, counting an earlier lane of the same
+cycle. A pop in the same cycle does not make room for it. A rejected arrival is
+counted as ``DROP_QUEUE_<source>``, and a rejected value read also gets a
+notice with reason ``MPF_NOTE_OTHER``.
+
+When a queue is empty its oldest arrival is offered to the arbiter in the
+cycle it arrives, and it is written into the queue only if it is not taken.
+
+.. list-table:: Sources
+   :header-rows: 1
+   :widths: 16 10 18 26 30
+
+   * - Source
+     - Lanes
+     - Request type
+     - Enable
+     - Queue drop counter
+   * - value read
+     - 1
+     - ``VREAD``
+     - ``ctrl_chase_en``
+     - ``DROP_QUEUE_VREAD``
+   * - chase
+     - 1
+     - ``PF_L2``
+     - ``ctrl_chase_en``
+     - ``DROP_QUEUE_CHASE``
+   * - direct
+     - 2
+     - ``PF_L1``, or ``PF_L2`` when ``ctrl_l1_en`` is 0
+     - ``ctrl_direct_en``
+     - ``DROP_QUEUE_DIRECT``
+   * - stride
+     - 1
+     - ``PF_L2``
+     - ``ctrl_stride_en``
+     - ``DROP_QUEUE_STRIDE``
+
+The canonical, null-page and word-crossing flags are computed from the input
+port in the arrival cycle and stored with the candidate. Only VA[47:0] is kept,
+because every forwarded address is canonical.
+
+Pipeline
+--------
+
+Cycle N is the cycle a candidate is at the head of its queue, or arrives at an
+empty queue. In that cycle the arbiter picks the first valid source in the
+order value read, chase, direct, stride. The chosen candidate's page number is
+looked up in the micro-TLB, its ``pf_id`` goes to ``mpf_acc`` on
+``m_dis_pf_id``, and all checks are resolved. A forwarded candidate is written
+into the output register at the end of cycle N, so ``m_xreq_valid`` is high in
+cycle N+1, which is cycle 5 of the direct-path budget.
+
+.. list-table:: Cycle split
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Work
+   * - arrival
+     - canonical, null-page and crossing flags from the input port, queue
+       write or bypass
+   * - N
+     - arbitration, 4:1 candidate select, generation and enable checks, link
+       disable query, micro-TLB CAM (16 x 36-bit compare) and PPN select,
+       outcome, queue pop, output register or miss queue write
+   * - N+1
+     - ``m_xreq_*`` from flops
+
+The longest path in cycle N runs from the queue heads through the priority
+select and the candidate mux into the CAM compare, the hit reduction and the
+output register enable. It is estimated at about 18 gate levels, which is the
+work the latency budget gives this cycle. The unit has not been synthesized
+yet, so the estimate is not confirmed. The answer of ``mpf_acc`` is in parallel with the
+CAM. The only logic after the output flops is the staleness gate on
+``m_xreq_valid`` (a 4-bit and a 4-bit compare).
+
+A hit that finds the output register busy stays at the head of its queue. A
+miss or a drop does not need the output register, so it completes in cycle N
+even while the register waits for ``m_xreq_ready``.
+
+Checks
+------
+
+The checks are applied in the order of the table. The first failing check
+drops the candidate, increments its counter, and, for a value read of the
+current generation, queues a notice with the given reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 45 22 28
+
+   * - #
+     - Check
+     - Counter
+     - Notice reason
+   * - 1
+     - The generation equals ``ctx_gen``.
+     - ``DROP_STALE``
+     - none
+   * - 2
+     - ``ctrl_en`` and the source enable are set, and a chase or direct
+       candidate with ``pf_id[11]`` set is not disabled (``s_dis_disabled``).
+     - ``DROP_DISABLED``
+     - ``OTHER``
+   * - 3
+     - ``s_ctx_xlat_en`` is high.
+     - ``DROP_XLAT_OFF``
+     - ``OTHER``
+   * - 4
+     - ``va_ok`` is set and VA[63:47] are all equal.
+     - ``DROP_NONCANON``
+     - ``NONCANON``
+   * - 5
+     - VA[47:12] is not 0.
+     - ``DROP_NULL``
+     - ``NULL``
+   * - 6
+     - A value read's bytes (size from ``funct3[1:0]``, offset VA[2:0]) lie
+       in one aligned 8-byte word.
+     - ``DROP_CROSS``
+     - ``CROSS``
+   * - 7
+     - The micro-TLB entry is not a fault entry.
+     - ``DROP_FAULT``
+     - ``FAULT``
+   * - 8
+     - The entry has R, U and cacheable set.
+     - ``DROP_PERM``
+     - ``PERM``
+   * - 9
+     - On a miss, the miss queue is not full.
+     - ``DROP_MISSQ``
+     - ``OTHER``
+
+A value read of an old generation gets no notice. Its chase entry was cleared
+by the context switch, and a notice could otherwise reach a new entry that
+reuses the owner and owner generation.
+
+Micro-TLB
+---------
+
+The micro-TLB has ``MPF_UTLB_ENTRIES`` (16) flop entries, fully associative on
+VPN (VA[47:12]). An entry holds the VPN, the PPN, a fault bit and a permitted
+bit (R and U and cacheable, X ignored). A walk that returns a fault installs a
+negative entry, so a bad page costs one walk until the next flush or switch.
+A fill takes the lowest invalid entry, otherwise the entry under a
+round-robin pointer, which then advances. The micro-TLB holds one ASID. It is
+cleared on a context switch and on a TLB flush. A walk is only sent for a page
+that missed and has no walk in flight, so a page is never installed twice.
+
+Walks and the miss queue
+------------------------
+
+A candidate that passes checks 1 to 6 and misses is parked in the miss queue.
+The queue replays strictly in arrival order from its head. Each entry is in
+one of three states.
+
+.. list-table:: Miss queue entry states
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Meaning
+   * - NEED
+     - No walk yet. Blocked while a stale walk to the same VPN is in flight.
+   * - WAIT
+     - A live walk to its VPN is in flight, the entry names the walk id.
+   * - DONE
+     - The walk answered. PPN, fault and permitted bits are held in the
+       entry, so a replay never depends on the micro-TLB still holding the
+       page.
+
+A new entry becomes DONE at once when a live answer for its VPN arrives in the
+same cycle, WAIT when a live walk to its VPN is in flight or is sent in that
+cycle, and NEED otherwise. No second walk is ever sent for a page that has one
+in flight.
+
+There are ``MPF_WALKS`` (2) walk slots, and the slot number is
+``m_tlb_req_id``. In each cycle the oldest NEED entry that is not blocked takes
+the lowest free slot, and every NEED entry of the same VPN moves to WAIT on
+that slot. The request is held in a register, with ``s_ctx_asid`` captured
+when it is raised, and stays stable until ``m_tlb_req_ready``. The slot is
+busy from that cycle until its answer returns. No walk is raised in the cycle
+of a context switch or TLB flush.
+
+An answer is matched on ``m_tlb_rsp_id``, the echoed VPN and ASID, and a slot
+whose request has already been accepted. It is live when the slot is not
+stale and no flush or switch is being taken in that cycle. A live answer
+fills the micro-TLB and moves the WAIT entries of that slot to DONE. Every
+other answer is counted as ``DROP_TLB_UNMATCHED``. A matching answer frees its
+slot even when it is stale. ``m_tlb_rsp_ready`` is high in every cycle outside
+reset.
+
+At the head of the miss queue a DONE entry is replayed. When translation is
+disabled it is dropped (``DROP_XLAT_OFF``), a fault entry is dropped
+(``DROP_FAULT``), an entry without permission is dropped (``DROP_PERM``), and
+otherwise it takes the output register, ahead of any hit of that cycle. A head
+entry marked dead by a flush is dropped with ``DROP_TLB_STALE``, one per
+cycle. Value reads dropped here get a notice (``FAULT``, ``PERM`` or
+``OTHER``).
+
+Output
+------
+
+The output register drives ``m_xreq_*``. The fields are the request type,
+``pa_line = {PPN, VA[11:6]}``, ``va_line`` (VA[63:6]), ``word`` (VA[5:3]),
+``pf_id`` (0 for value reads), ``gen``, ``tgen`` (the translation generation
+in force when the request was loaded), and ``owner`` and ``owner_gen`` (0 for
+prefetches). The payload never changes while the request waits. ``m_xreq_valid``
+is the register's valid bit gated by ``gen == ctx_gen`` and
+``tgen == m_tgen``, so a request that goes stale while it waits falls without
+a handshake and is dropped at the next edge. It is counted as ``DROP_STALE``
+when its generation is old and as ``DROP_TLB_STALE`` (with a notice for a value
+read) when only its translation generation is old.
+
+Drop notices
+------------
+
+Notices leave on ``m_xnote_*`` at one per cycle from a ten-entry queue that
+takes up to four per cycle (queue entry, check, replay, output). Every notice
+belongs to a value read held in the unit (four in the value-read queue, four
+in the miss queue, one in the output register) or arriving in that cycle, and
+one leaves in every cycle the queue is not empty. Ten entries therefore never
+overflow, and the checker asserts it. The notice queue is cleared on a context
+switch.
+
+TLB flush
+---------
+
+``s_ctx_flush`` is registered. At the edge that samples it, ``m_tgen``
+increments and ``m_flush`` is high for the following cycle. At the same edge
+the micro-TLB is cleared, both walk slots are marked stale, and every miss
+queue entry, including one parked in the flush cycle, is marked dead. A walk
+answer arriving in the flush cycle is discarded. A request waiting in the
+output register can still be taken by ``mpf_req`` in the flush cycle. From the
+next cycle on, a request with the old ``tgen`` falls and is dropped, and that
+includes one loaded in the flush cycle, which used the old micro-TLB. Dead miss queue entries drain one per
+cycle as ``DROP_TLB_STALE``. Nothing is held back in the flush cycle, so the
+cost of a flush is the walks that follow it.
+
+Context switch
+--------------
+
+``ctx_switch`` is high in the first cycle of the new generation. In that cycle
+nothing is checked, replayed or walked. At its end the four candidate queues,
+the miss queue, the micro-TLB and the notice queue are cleared, and the walk
+slots are marked stale. Arrivals of that cycle are kept. A walk request already
+raised stays on ``m_tlb_req`` until it is accepted, with its old ASID, and its
+answer is discarded. Value reads cleared here get no notice, since
+``mpf_chase`` is cleared by the same pulse.
+
+Every cleared candidate is counted as ``DROP_STALE``. Up to 20 can be cleared
+at once, more than one counter increment holds, so the count goes into a
+backlog that is emitted at up to five per cycle in the following cycles.
+
+Reset
+-----
+
+Every valid output (``m_xreq_valid``, ``m_tlb_req_valid``, ``m_xnote_valid``)
+and ``m_tlb_rsp_ready`` is gated by ``rst_n``, so they are low in every reset
+cycle, including the first. After reset the walk slots are free, and an answer
+to a walk sent before the reset matches nothing and is discarded.
+
+Interface requirements
+----------------------
+
+* The L2 TLB must answer every walk it accepts, in any order. A walk slot is
+  reused only after its answer, so a walk that is never answered holds its
+  slot.
+* The ASID is expected to change only together with a context switch. The
+  micro-TLB is not tagged with the ASID.
+
+Counters
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Counter
+     - Incremented for
+   * - ``DROP_QUEUE_VREAD``, ``_CHASE``, ``_DIRECT``, ``_STRIDE``
+     - Arrival at a full queue (direct: up to 2 per cycle)
+   * - ``DROP_STALE``
+     - Check 1, a request whose generation went stale in the output register,
+       and candidates cleared by a context switch
+   * - ``DROP_DISABLED``, ``DROP_NONCANON``, ``DROP_NULL``, ``DROP_CROSS``,
+       ``DROP_MISSQ``
+     - Checks 2, 4, 5, 6 and 9
+   * - ``DROP_XLAT_OFF``, ``DROP_FAULT``, ``DROP_PERM``
+     - Checks 3, 7 and 8, and the same at replay
+   * - ``DROP_TLB_STALE``
+     - Dead miss queue entries and requests whose ``tgen`` went stale in the
+       output register
+   * - ``DROP_TLB_UNMATCHED``
+     - Walk answers that are not live
+   * - ``WALKS``
+     - Walk requests accepted by the L2 TLB
+
+Assertions
+----------
+
+``rtl/sva/mpf_xlat_checker.sv`` is bound to ``mpf_xlat``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Property
+     - Checked
+   * - Reset
+     - Valid outputs and ``m_tlb_rsp_ready`` low in reset, ready high outside
+   * - Output handshake
+     - Payload stable while waiting, valid falls only on a stale generation
+   * - Output content
+     - Current ``gen`` and ``tgen``, canonical, non-null VPN, known type
+   * - Translated
+     - Every load of the output register comes from a micro-TLB hit that
+       passed every check, or from a DONE miss queue entry with permission,
+       and carries that PPN
+   * - Micro-TLB
+     - At most one entry matches a VPN
+   * - Queues
+     - Candidate and miss queues within depth, no park into a full miss
+       queue, notice queue never drops and stays within depth, stale backlog
+       bounded
+   * - Walks
+     - Request stable while waiting, ASID of the cycle it was raised, never
+       on a busy id (at most two), never to the VPN of the other outstanding
+       walk (shadowed from the ports)
+   * - Value reads
+     - Exactly one request or notice per value read of the current
+       generation, never both, never for a read not pending
+
+Unit test
+---------
+
+``dv/unit/xlat/run.sh`` builds the testbench in ``dv/unit/xlat/`` with
+Verilator, assertions on and random initial state, and prints one line per
+test and a final ``N passed, N failed`` line (``SEED`` selects the seed, 1 by
+default). The testbench holds its own model of the checks and of per-ASID,
+per-flush page tables, and an L2 TLB model that answers walks after a random
+delay in any order, with occasional unmatched answers. Every forwarded request
+is matched to an injected candidate and its physical line and permission are
+checked against the page table. Every candidate is either forwarded or found
+in exactly one counter, and every value read is answered. Without overload the
+counters must equal the model's reasons exactly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Test
+     - Case
+   * - ``latency_hit_next_cycle``
+     - A warm direct candidate is presented in the next cycle
+   * - ``one_walk_per_page_hit_under_miss``
+     - Three candidates on one page make one walk, a hit passes them
+   * - ``flush_marks_walk_stale``
+     - A walk outstanding across a flush is discarded, its candidate is
+       dropped as stale, and the page is walked again
+   * - ``random_clean``, ``random_clean_high_half``
+     - Bad addresses, faults, permissions and stale candidates, exact counts
+   * - ``random_enables_and_xlat_off``
+     - Each enable, ``ctrl_l1_en`` and translation off in turn, exact counts
+   * - ``random_overload*``
+     - All sources near full rate, output and walk backpressure, 32 pages,
+       with flushes, switches or both
+   * - ``reset_in_mid_traffic``
+     - Reset under traffic with walks outstanding, traffic in the first
+       cycle after reset
