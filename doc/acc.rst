@@ -1,0 +1,211 @@
+Accuracy monitor
+================
+
+The accuracy monitor (``mpf_acc``) measures how many prefetches are used. It
+counts the prefetches that ``mpf_req`` issues and the demand hits that the L1D
+and the L2 report on prefetched lines. Per link it keeps a short history and
+disables a link that is rarely useful. Over the whole block it measures the
+accuracy of every 512 prefetches and sets the limits on the run-ahead distance
+K and the stride distance D.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``ctrl_k_max``, ``ctrl_d``
+     - in
+     - 5, 5
+     - ``LIMITS.K_MAX`` and ``LIMITS.D``, both 1 to 16.
+   * - ``ctrl_link_thresh``
+     - in
+     - 5
+     - ``THRESH.LINK_THRESH``.
+   * - ``ctrl_low_thresh``, ``ctrl_high_thresh``
+     - in
+     - 8, 8
+     - ``THRESH.LOW`` and ``THRESH.HIGH``, in 1/256.
+   * - ``ctrl_reenable``
+     - in
+     - 20
+     - ``REENABLE.CYCLES``.
+   * - ``s_issue_valid``, ``s_issue_type``, ``s_issue_pf_id``
+     - in
+     - 1, 2, 12
+     - One request accepted by the L2, valid-only.
+   * - ``s_fb_l1_valid``, ``s_fb_l1_pf_id``
+     - in
+     - 1, 12
+     - Demand hit in the L1D on a prefetched line, valid-only.
+   * - ``s_fb_l2_valid``, ``s_fb_l2_pf_id``
+     - in
+     - 1, 12
+     - Demand hit in the L2 on a prefetched line, valid-only.
+   * - ``s_dis_pf_id``
+     - in
+     - 12
+     - pf_id of the candidate that ``mpf_xlat`` is checking.
+   * - ``s_dis_disabled``
+     - out
+     - 1
+     - The link of ``s_dis_pf_id`` is disabled, in the same cycle.
+   * - ``m_k_limit``, ``m_d_limit``
+     - out
+     - 5, 5
+     - Current K and D limits.
+   * - ``m_cnt_inc``
+     - out
+     - 40 x 3
+     - Counter increments (``USEFUL_L1`` and ``USEFUL_L2`` only).
+
+Events
+------
+
+Every input event is registered before use. An issue counts only when its type
+is prefetch-to-L2 or prefetch-to-L1. Value reads are not prefetches and are
+ignored. A pf_id with bit 11 set names a link slot (``{1, index[8:0],
+slot[1:0]}``) and is tracked per link as well as globally. Any other pf_id is a
+stride prefetch and is counted globally only. Every feedback event, whatever
+its pf_id, counts as useful in the global epoch and increments ``USEFUL_L1`` or
+``USEFUL_L2``. Up to one issue and two feedback events are taken per cycle.
+
+Link table
+----------
+
+The table has 64 entries in flops and is searched in full on the low 11 bits of
+the pf_id.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Field
+     - Bits
+     - Content
+   * - valid
+     - 1
+     - Entry in use.
+   * - tag
+     - 11
+     - pf_id[10:0] of the link slot.
+   * - issued
+     - 4
+     - Issues in the current window, 0 to 15.
+   * - useful
+     - 5
+     - Feedback events in the current window, saturating at 31.
+   * - disabled
+     - 1
+     - Link disabled.
+   * - timer
+     - 20
+     - Cycles left while disabled.
+
+A link prefetch that finds no entry allocates one, with its issue count set
+to 1 and its useful count to 0. The lowest-numbered invalid entry is taken
+first. When every entry is valid, a round-robin pointer chooses the first
+enabled entry at or after the pointer, wrapping at 63, and then moves to the
+entry after the one it chose. Disabled entries are never replaced, so a
+penalty cannot be lifted by eviction. When all 64 entries are disabled, the
+link is not tracked. Feedback for a link without an entry is counted only
+globally.
+
+Every issue of a tracked link increments its issue count, and every feedback
+event for it increments its useful count. The 16th issue of a window closes
+it. When the useful count, including feedback in the same cycle, is below
+``LINK_THRESH``, the link is disabled and its timer is loaded from
+``REENABLE``. The counts restart at zero in either case. A disabled link
+ignores issues and feedback. Its timer counts down, and the link is enabled
+again, with both counts at zero, after ``REENABLE`` cycles (one cycle when
+``REENABLE`` is 0).
+
+``mpf_xlat`` asks for the state of a link in the same cycle.
+``s_dis_disabled`` is high when ``s_dis_pf_id`` has bit 11 set and matches a
+disabled entry. It is computed from registered table state only, so the path
+is one 64-way compare of 11 bits.
+
+Epoch and limits
+----------------
+
+An epoch is 512 prefetch issues, link and stride together. The monitor counts
+the issues and the useful events of the epoch (saturating at 1023). The 512th
+issue closes the epoch, and the accuracy, useful / 512, is compared with the
+thresholds by cross-multiplication, with no divider.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Condition at the end of an epoch
+     - Effect
+   * - ``useful * 256 < LOW * 512``
+     - K limit and D limit halve, down to 1.
+   * - ``useful * 256 > HIGH * 512``
+     - K limit grows by one up to ``K_MAX``, D limit by one up to ``D``.
+   * - otherwise
+     - No change.
+
+Useful events in the cycle of the 512th issue belong to the closing epoch.
+Both counts then restart at zero.
+
+The stored limits reset to 16. ``m_k_limit`` is the smaller of the stored K
+limit and ``K_MAX``, and ``m_d_limit`` the smaller of the stored D limit and
+``D``, so the outputs follow a lowered register in the next cycle and never
+exceed it. The stored limits are clamped the same way in every cycle, so
+raising ``K_MAX`` or ``D`` again does not raise a limit at once. Out of reset
+the K limit is 16 and the D limit is 4.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event in cycle ``t`` at the ports
+     - First cycle it is seen
+   * - 16th issue of a useless link, on ``s_dis_disabled``
+     - ``t + 2``
+   * - Re-enable of that link
+     - ``t + 2 + REENABLE``
+   * - 512th issue of an epoch, on ``m_k_limit`` and ``m_d_limit``
+     - ``t + 2``
+   * - Feedback, on ``m_cnt_inc``
+     - ``t + 1``
+   * - Register write ending in cycle ``w``, on ``m_k_limit`` and
+       ``m_d_limit``
+     - ``w + 1``
+
+The inputs are registered because ``s_issue_valid`` follows the L2 handshake
+and the feedback comes from outside the block. In the next cycle the three
+registered pf_ids are compared with every tag, the victim is chosen from
+registered state in parallel, and every entry and the epoch counters are
+updated. That stage holds an 11-bit compare, a 64-input OR and a 5-bit add and
+compare, well inside 2.5 ns.
+
+The table takes about 2,700 flops, most of them in the 64 timers. The
+register slave reads ``m_k_limit`` and ``m_d_limit`` into ``STATUS``.
+
+Verification
+------------
+
+``make -C dv/unit/regs`` runs the testbench of ``mpf_acc`` and ``mpf_regs``
+together under Verilator, with the bound checkers, against a cycle-level
+reference model in C++. It checks ``s_dis_disabled``, ``m_k_limit`` and
+``m_d_limit`` in every cycle. Its directed cases cover a never-useful link
+disabled for exactly ``REENABLE`` cycles and disabled again after its
+re-enable, a useful link kept enabled, halving to 1 with no feedback,
+growth with full feedback, both threshold boundaries, and lowering and raising
+``K_MAX``. A random case of 20,000 cycles drives 96 pf_ids through the table,
+so replacement is exercised.
+
+The checker ``rtl/sva/mpf_acc_checker.sv`` asserts that no two valid entries
+hold one tag, that a disabled entry is valid, that ``s_dis_disabled`` matches
+the table, that the K and D limits stay within 1 and their register, and that
+only the two ``USEFUL`` increments are ever non-zero.

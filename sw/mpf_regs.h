@@ -1,0 +1,119 @@
+#ifndef MPF_REGS_H
+#define MPF_REGS_H
+
+/*
+ * Mallee-PF register map. Hand-written, not generated. It must be kept in
+ * step with rtl/mpf_defs.vh and rtl/mpf_regs.v, which define the same
+ * offsets, fields and counter indices for the hardware.
+ */
+
+#include <stdint.h>
+
+/* register offsets */
+#define MPF_REG_CTRL 0x000u
+#define MPF_REG_LIMITS 0x004u
+#define MPF_REG_THRESH 0x008u
+#define MPF_REG_REENABLE 0x00cu
+#define MPF_REG_STATUS 0x010u
+#define MPF_REG_ID 0x014u
+#define MPF_REG_CNT_BASE 0x100u
+#define MPF_REG_CNT(n) (MPF_REG_CNT_BASE + 4u * (uint32_t)(n))
+
+#define MPF_ID_VALUE 0x4d500100u
+
+/* CTRL */
+#define MPF_CTRL_EN (1u << 0)
+#define MPF_CTRL_STRIDE_EN (1u << 1)
+#define MPF_CTRL_DIRECT_EN (1u << 2)
+#define MPF_CTRL_RUNAHEAD_EN (1u << 3)
+#define MPF_CTRL_HOP_EN (1u << 4)
+#define MPF_CTRL_L1_EN (1u << 5)
+#define MPF_CTRL_CNT_CLEAR (1u << 8)
+#define MPF_CTRL_RESET 0x0000003fu
+
+/* LIMITS, written values are clamped */
+#define MPF_LIMITS_K_MAX_SHIFT 0
+#define MPF_LIMITS_K_MAX_MASK (0x1fu << MPF_LIMITS_K_MAX_SHIFT)
+#define MPF_LIMITS_D_SHIFT 8
+#define MPF_LIMITS_D_MASK (0x1fu << MPF_LIMITS_D_SHIFT)
+#define MPF_LIMITS_HOP_LIMIT_SHIFT 16
+#define MPF_LIMITS_HOP_LIMIT_MASK (0xfu << MPF_LIMITS_HOP_LIMIT_SHIFT)
+#define MPF_LIMITS_K_MAX_MIN 1u
+#define MPF_LIMITS_K_MAX_MAX 16u
+#define MPF_LIMITS_D_MIN 1u
+#define MPF_LIMITS_D_MAX 16u
+#define MPF_LIMITS_HOP_LIMIT_MIN 1u
+#define MPF_LIMITS_HOP_LIMIT_MAX 8u
+#define MPF_LIMITS_RESET 0x00080410u
+
+/* THRESH */
+#define MPF_THRESH_LINK_SHIFT 0
+#define MPF_THRESH_LINK_MASK (0x1fu << MPF_THRESH_LINK_SHIFT)
+#define MPF_THRESH_LOW_SHIFT 8
+#define MPF_THRESH_LOW_MASK (0xffu << MPF_THRESH_LOW_SHIFT)
+#define MPF_THRESH_HIGH_SHIFT 16
+#define MPF_THRESH_HIGH_MASK (0xffu << MPF_THRESH_HIGH_SHIFT)
+#define MPF_THRESH_RESET 0x00a04002u
+
+/* REENABLE */
+#define MPF_REENABLE_CYCLES_SHIFT 0
+#define MPF_REENABLE_CYCLES_MASK (0xfffffu << MPF_REENABLE_CYCLES_SHIFT)
+#define MPF_REENABLE_RESET 0x0000ffffu
+
+/* STATUS */
+#define MPF_STATUS_K_LIMIT_SHIFT 0
+#define MPF_STATUS_K_LIMIT_MASK (0x1fu << MPF_STATUS_K_LIMIT_SHIFT)
+#define MPF_STATUS_D_LIMIT_SHIFT 8
+#define MPF_STATUS_D_LIMIT_MASK (0x1fu << MPF_STATUS_D_LIMIT_SHIFT)
+#define MPF_STATUS_GEN_SHIFT 16
+#define MPF_STATUS_GEN_MASK (0xfu << MPF_STATUS_GEN_SHIFT)
+#define MPF_STATUS_TGEN_SHIFT 24
+#define MPF_STATUS_TGEN_MASK (0xfu << MPF_STATUS_TGEN_SHIFT)
+
+#define MPF_FIELD_GET(reg, name) (((reg) & MPF_##name##_MASK) >> MPF_##name##_SHIFT)
+#define MPF_FIELD_PUT(name, value) (((uint32_t)(value) << MPF_##name##_SHIFT) & MPF_##name##_MASK)
+
+/* counter indices */
+#define MPF_CNT_DROP_RECORD 0
+#define MPF_CNT_DROP_OB_EXPIRE 1
+#define MPF_CNT_DROP_OB_PURGE 2
+#define MPF_CNT_DROP_LINK_QUEUE 3
+#define MPF_CNT_DROP_STRIDE_QUEUE 4
+#define MPF_CNT_DROP_CHASE_FULL 5
+#define MPF_CNT_DROP_QUEUE_VREAD 6
+#define MPF_CNT_DROP_QUEUE_CHASE 7
+#define MPF_CNT_DROP_QUEUE_DIRECT 8
+#define MPF_CNT_DROP_QUEUE_STRIDE 9
+#define MPF_CNT_DROP_STALE 10
+#define MPF_CNT_DROP_DISABLED 11
+#define MPF_CNT_DROP_NONCANON 12
+#define MPF_CNT_DROP_NULL 13
+#define MPF_CNT_DROP_CROSS 14
+#define MPF_CNT_DROP_FAULT 15
+#define MPF_CNT_DROP_PERM 16
+#define MPF_CNT_DROP_MISSQ 17
+#define MPF_CNT_DROP_XLAT_OFF 18
+#define MPF_CNT_DROP_FILTER 19
+#define MPF_CNT_DROP_L2_ERR 20
+#define MPF_CNT_DROP_TIMEOUT 21
+#define MPF_CNT_DROP_RSP_UNMATCHED 22
+#define MPF_CNT_DROP_TLB_UNMATCHED 23
+#define MPF_CNT_DROP_TLB_STALE 24
+#define MPF_CNT_DROP_WITHDRAW 25
+#define MPF_CNT_DROP_ORT_FULL 26
+#define MPF_CNT_DROP_CHASE_EVT 27
+#define MPF_CNT_ISSUE_PF_L2 28
+#define MPF_CNT_ISSUE_PF_L1 29
+#define MPF_CNT_ISSUE_VREAD 30
+#define MPF_CNT_USEFUL_L1 31
+#define MPF_CNT_USEFUL_L2 32
+#define MPF_CNT_LOADS 33
+#define MPF_CNT_RECORDS 34
+#define MPF_CNT_OBS_RECOGNIZED 35
+#define MPF_CNT_LINKS_ALLOCATED 36
+#define MPF_CNT_RUNAHEAD 37
+#define MPF_CNT_HOPS 38
+#define MPF_CNT_WALKS 39
+#define MPF_NUM_CNT 40
+
+#endif
