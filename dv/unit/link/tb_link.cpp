@@ -491,6 +491,36 @@ static int test_beta48(Bench &bench) {
   return c.fails;
 }
 
+static int test_line_merge(Bench &bench) {
+  Check c{"line merge of direct candidates"};
+  Config cfg = base_config();
+  bench.reset(cfg);
+  Model m;
+  m.cfg = cfg;
+  Program p;
+  const uint16_t e = 0x2cd4;
+  uint16_t s;
+  // two fields of one node share a line, a third sits in another line
+  for (int i = 0; i < 10; i++) {
+    uint64_t v = 0x50000 + 0x80 * i;
+    s = p.producer(P, 0x100 + 8 * i, v);
+    p.cycle();
+    p.consumer(C, v + 0x8, P, s);
+    p.consumer(D, v + 0x10, P, s);
+    p.cycle();
+    p.consumer(e, v + 0x1000, P, s);
+    p.gap(2);
+  }
+  feed(m, p);
+  bench.run(p);
+  compare(c, bench, m);
+  std::map<uint64_t, int> per_line;
+  for (auto &x : bench.got[1].cand) per_line[x.va >> 6]++;
+  for (auto &kv : per_line) c.expect(kv.second == 1, "two candidates in one line", kv.first, kv.second);
+  c.expect(per_line.size() >= 8, "too few candidate lines", per_line.size(), 8);
+  return c.fails;
+}
+
 static int test_back_to_back(Bench &bench) {
   Check c{"same-entry back-to-back ops"};
   Config cfg = base_config();
@@ -904,7 +934,7 @@ int main(int argc, char **argv) {
   };
   std::vector<Test> tests = {
       {"stamp_pairing", test_pairing},   {"beta48", test_beta48},
-      {"back_to_back", test_back_to_back}, {"self_loop", test_self_loop},
+      {"back_to_back", test_back_to_back}, {"line_merge", test_line_merge}, {"self_loop", test_self_loop},
       {"hysteresis", test_hysteresis},   {"flip", test_flip},
       {"runahead", test_runahead},       {"hop", test_hop},
       {"context_switch", test_context_switch}, {"random", test_random},
