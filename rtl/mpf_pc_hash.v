@@ -1,7 +1,10 @@
 `include "mpf_defs.vh"
 
 module mpf_pc_hash (
+    // pc[63:48] is ignored because code lies in the Sv48 space, and pc[0] is always 0
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [  `MPF_VA_W-1:0] pc,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [`MPF_HASH_W-1:0] hash
 );
 

@@ -16,10 +16,8 @@ module mpf_ram_1r1w #(
     input wire [ WIDTH-1:0] wdata
 );
 
-  localparam integer BITS = DEPTH * WIDTH;
-
 `ifdef MPF_ASAP7
-  localparam integer USE_MACRO = (BITS > `MPF_RAM_FLOP_MAX_BITS) ? 1 : 0;
+  localparam integer USE_MACRO = (DEPTH * WIDTH > `MPF_RAM_FLOP_MAX_BITS) ? 1 : 0;
 `else
   localparam integer USE_MACRO = 0;
 `endif

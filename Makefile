@@ -1,0 +1,55 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+BUILD ?= build
+NPROC ?= $(shell nproc)
+
+SIM_F := rtl/mpf_sim.f
+SYN_F := rtl/mpf_syn.f
+SVA_F := rtl/mpf_sva.f
+MODELS_F := rtl/mpf_asap7_models.f
+HDL := $(shell find rtl dv -name '*.v' -o -name '*.sv' | sort)
+
+.PHONY: all lint lint-verilator lint-slang lint-format elab test format synth pnr model coverage formal mutants clean
+
+all: lint elab test
+
+include dv/tb.mk
+include dv/traces.mk
+include dv/unit.mk
+include dv/mutants.mk
+include syn/syn.mk
+
+# lint
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	verilator --lint-only -Wall -f $(SIM_F) --top-module mpf_top
+	verilator --lint-only -Wall -f $(SYN_F) -f $(MODELS_F) --top-module mpf_top
+	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL -f $(SIM_F) -f $(SVA_F) --top-module mpf_top
+
+lint-slang:
+	slang -f $(SIM_F) --top mpf_top
+	slang -f $(SYN_F) -f $(MODELS_F) --top mpf_top
+	slang -f $(SIM_F) -f $(SVA_F) --top mpf_top
+
+lint-format:
+	@bad=0; for file in $(HDL); do \
+		verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "not formatted: $$file"; bad=1; }; \
+	done; test $$bad -eq 0
+
+format:
+	for file in $(HDL); do verible-verilog-format --inplace $$file; done
+
+# elaboration checks
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+clean:
+	rm -rf $(BUILD)
+
+# tests
+test:
+	BUILD=$(BUILD) dv/run_suite.sh $(UNIT_TESTS) test-top

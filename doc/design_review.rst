@@ -1,0 +1,149 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan. They worked concrete cases through it and
+reported faults they could show. A second review of the plan added the cases
+marked R2. Each row gives the failing case, its severity, the fix now in the
+specification, and the test or run that covers it. Tests are named by make
+target and test name (``make test-top-<name>`` runs one top-level test).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 33 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A hop chase over 16-byte list nodes prefetches the next node's line
+       and then value-reads the same line, which hits the filter and ends
+       the chain after one hop. A parked chain's first grant hit the filter
+       too.
+     - high
+     - The next-hop read is sent first and no consumer candidate goes to
+       its line. A parked entry holds an unrequested address. No direct
+       candidate goes to the self-link line while a hop chase is active.
+     - ``test-top-list_walk``, ``test-top-list_cyclic``, unit test
+       ``test-unit-chase``
+   * - 2
+     - A one-PC loop at 1.33 loads per cycle, or four hot PCs in one bank,
+       overflow a bank lane of one op per cycle. A plain XOR fold made
+       ``hash[0]`` constant for 4-byte-aligned code.
+     - high
+     - Stride training runs in a two-port flop cache in front of the RAM.
+       Link ops are made only for producers. Every hash bit follows
+       ``pc[2]`` and above. Op queues of 32 per bank (see R2-4).
+     - ``test-top-one_pc_loop``, ``test-top-one_bank_loop``, every
+       ``test-top-kernel_*`` (training drops reported)
+   * - 3
+     - SpMV needs 1.4 candidates per cycle against one, and fixed priority
+       drops every chase candidate.
+     - high
+     - Value reads coalesce by line in the chain tracker. No direct
+       candidate for a producer whose run-ahead is proven. Arbitration
+       order reads, chase, direct, stride.
+     - ``test-top-kernel_spmv``
+   * - 4
+     - A confident record queued at a context switch predicts from the old
+       value and issues with the new ASID. Switch-cycle lanes were
+       ambiguous.
+     - high
+     - A context generation on every item, checked at chase allocation, at
+       translation and at the output queue. Lanes in the switch cycle belong
+       to the new context.
+     - ``test-top-switch_traffic``, ``test-top-switch_inflight``
+   * - 5
+     - The block is reset alone while the core runs a process. Walks carry
+       ASID 0 until the next switch.
+     - high
+     - ASID and translation enable are levels sampled from the first cycle
+       after reset.
+     - ``test-top-reset_traffic``, ``test-top-first_cycle``
+   * - 6
+     - Kernel pages are cached as permitted and a user value selects which
+       kernel line is prefetched.
+     - high
+     - Privilege per retire lane. Only user loads train and issue. The
+       micro-TLB keeps R, X and U, and a candidate needs R, U and cacheable.
+       Nothing issues with translation disabled.
+     - ``test-top-priv_perm``, ``test-top-trace_supervisor``
+   * - 7
+     - A chase entry's read outlives the timeout, the entry is reused, and
+       the old word is applied to the new payload.
+     - high
+     - Exactly one word or notice per value read and a generation per
+       entry, advanced on timeout, so stale words are discarded.
+     - ``test-top-chase_timeout``, ``mpf_chase_checker``
+   * - 8
+     - A dropped producer record, or a consumer retiring after the next
+       producer instance, pairs a consumer address with the wrong value and
+       replaces a confident beta with garbage.
+     - medium
+     - The entry stores its last value's stamp and applies only
+       observations of that stamp. Older ones are purged and counted.
+     - ``test-top-dropped_producer``, ``test-unit-link``
+   * - 9
+     - Forwarding, a 64-bit subtraction, compare, update and slot choice in
+       one cycle come to about 2.8 ns.
+     - high
+     - The subtraction runs in the stage after the RAM read. Predictions use
+       the old beta.
+     - ``make synth`` (``doc/synthesis.rst``)
+   * - 10
+     - Serial merging of four dependent lanes takes about 4.4 ns.
+     - medium
+     - The group is registered and each lane's two youngest chains come
+       from a pairwise stamp order computed in parallel.
+     - ``make synth``, ``test-top-four_lane_chain``
+   * - R2-1
+     - A value read withdrawn at a context switch keeps its read-table
+       entry, which no answer will free. Sixteen such switches stop all
+       value reads.
+     - high
+     - A withdrawn read frees its entry at once. Only reads the L2 accepted
+       are marked stale and are freed by their answer. A TLB flush that
+       drops a queued read also ends its chain.
+     - ``test-top-switch_inflight``
+   * - R2-2
+     - A consumer's chain-select bit flips to an empty chain, no observation
+       is made from then on, and the bit never flips back.
+     - medium
+     - When the selected chain is empty, the other chain is used.
+     - ``test-top-kernel_isort``, ``test-unit-link``
+   * - R2-3
+     - A stride prefetch of a line ahead of a run-ahead read makes every
+       read a duplicate. K never grows, and direct prefetches stay
+       suppressed, so the consumer gets nothing.
+     - medium
+     - A duplicate notice on a run-ahead read raises the producer's K.
+       Direct candidates are suppressed only after a run-ahead read has
+       returned a word.
+     - ``test-top-kernel_spmv``
+   * - R2-4
+     - Dependent loads retire back to back behind an older miss. A one-PC
+       list loop then feeds one bank at 1.33 ops per cycle and overflows a
+       four-entry queue. The replay spaced dependent loads 4 cycles apart
+       and hid it.
+     - high
+     - The replay has no hold. Op queues hold 32 entries per bank, enough
+       for the burst a 256-entry reorder buffer can release.
+     - ``test-top-one_pc_loop``, ``test-top-kernel_list``
+   * - R2-5
+     - SpMV unrolled by four has twelve load PCs that thrash an 8-entry
+       training cache, so every record misses and no stride verdict or
+       run-ahead starts.
+     - medium
+     - The training cache holds 16 entries. Loops of more than 16 load PCs
+       still miss (listed in ``known_issues.rst``).
+     - ``test-unit-stride``
+   * - R2-6
+     - A pointer loaded once stays in a register while 512 more loads
+       retire, and its 10-bit stamp then looks younger than every new
+       index load.
+     - medium
+     - Chains are marked old before their age reaches half the stamp range
+       and rank below every young chain.
+     - ``test-unit-dep``

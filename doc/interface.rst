@@ -1,0 +1,744 @@
+Mallee-PF interface specification
+==================================
+
+Mallee-PF is a data prefetcher placed beside the retire stage of a four-wide
+RV64 out-of-order core. It watches retired loads, learns the stride of each
+load and linear links ``a = alpha * v + beta`` between the value ``v`` of a
+producer load and the address ``a`` of a consumer load, and sends prefetches
+and value reads to the L2 through its own micro-TLB and recent-line filter.
+The algorithm follows "Modeling load address behaviour through recurrences"
+(sections II, III and VII).
+
+This document specifies what is seen at the ports of ``mpf_top`` and in the
+registers, with every number that verification needs. Unit internals are in
+the unit documents (``dep.rst``, ``stride.rst``, ``link.rst``, ``chase.rst``,
+``xlat.rst``, ``req.rst``, ``acc.rst``). The register map is in
+``registers.rst``.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, which is the core clock (400 MHz target).
+``rst_n`` is a synchronous active-low reset for the whole block, including the
+APB slave, so a reset of the clock domain is a reset of the block. The block
+keeps no state across a reset.
+
+While ``rst_n`` is low:
+
+* every valid output (``m_l2_req_valid``, ``m_tlb_req_valid``) is low,
+* every ready output (``m_l2_rsp_ready``, ``m_tlb_rsp_ready``,
+  ``s_apb_pready``) is low,
+* retire lanes, context events, feedback and responses are ignored.
+
+In the first cycle after reset (the first rising edge with ``rst_n`` high),
+every input is accepted with its normal meaning. ``m_l2_rsp_ready`` and
+``m_tlb_rsp_ready`` are high in every cycle outside reset. The context levels
+``s_ctx_asid`` and ``s_ctx_xlat_en`` are sampled from that first cycle on, so
+a reset of the block alone while the core runs a process with a non-zero ASID
+walks with the right ASID. A response to a request made before the reset
+matches no live request and is discarded and counted.
+
+Ports
+-----
+
+Every bus is little-endian with lane ``i`` of a lane bus at bits
+``[i*W +: W]``. Valid-only inputs are never refused. Valid/ready channels
+transfer when both are high at a rising edge, and a valid request holds its
+payload stable until it transfers, except for the withdrawal described under
+`Context switch`_.
+
+.. list-table:: Clock, reset and retire tap
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset.
+   * - ``s_ret_valid``
+     - in
+     - 4
+     - Lane valid, valid-only. Lane 0 is the oldest instruction of the group.
+   * - ``s_ret_pc``
+     - in
+     - 4 x 64
+     - Program counter.
+   * - ``s_ret_insn``
+     - in
+     - 4 x 32
+     - Instruction encoding (uncompressed).
+   * - ``s_ret_priv``
+     - in
+     - 4 x 2
+     - Privilege: ``00`` user, ``01`` supervisor, ``11`` machine.
+   * - ``s_ret_va``
+     - in
+     - 4 x 64
+     - Load virtual address (ignored for other instructions).
+   * - ``s_ret_value``
+     - in
+     - 4 x 64
+     - Value written to ``rd`` by a load (the loaded bits of an FP load).
+
+.. list-table:: Context
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_ctx_asid``
+     - in
+     - 16
+     - Current ASID, a level valid in every cycle.
+   * - ``s_ctx_xlat_en``
+     - in
+     - 1
+     - Translation enabled (``satp`` not Bare), a level valid in every cycle.
+   * - ``s_ctx_switch``
+     - in
+     - 1
+     - Context switch event, one cycle.
+   * - ``s_ctx_flush``
+     - in
+     - 1
+     - TLB flush event (``sfence.vma``), one cycle.
+
+.. list-table:: L2 channel
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_l2_req_valid``
+     - out
+     - 1
+     - Request valid.
+   * - ``m_l2_req_ready``
+     - in
+     - 1
+     - Request accepted by the L2.
+   * - ``m_l2_req_type``
+     - out
+     - 2
+     - ``0`` prefetch to L2, ``1`` prefetch to L1, ``2`` value read.
+   * - ``m_l2_req_line``
+     - out
+     - 50
+     - Physical line address (PA[55:6]).
+   * - ``m_l2_req_tag``
+     - out
+     - 4
+     - Read tag of a value read (0 for prefetches).
+   * - ``m_l2_req_pf_id``
+     - out
+     - 12
+     - Prefetch source identifier (see `Prefetch identifier`_).
+   * - ``m_l2_rsp_valid``
+     - in
+     - 1
+     - Value read response valid.
+   * - ``m_l2_rsp_ready``
+     - out
+     - 1
+     - High in every cycle outside reset.
+   * - ``m_l2_rsp_tag``
+     - in
+     - 4
+     - Tag of the value read answered.
+   * - ``m_l2_rsp_line``
+     - in
+     - 50
+     - Echo of the request's physical line.
+   * - ``m_l2_rsp_data``
+     - in
+     - 512
+     - The 64-byte line, byte ``n`` at bits ``[8n +: 8]``.
+   * - ``m_l2_rsp_error``
+     - in
+     - 1
+     - The read failed. The data is ignored.
+
+.. list-table:: L2 TLB channel
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_tlb_req_valid``
+     - out
+     - 1
+     - Walk request valid.
+   * - ``m_tlb_req_ready``
+     - in
+     - 1
+     - Walk accepted.
+   * - ``m_tlb_req_id``
+     - out
+     - 1
+     - Walk slot (two walks may be outstanding).
+   * - ``m_tlb_req_vpn``
+     - out
+     - 36
+     - Virtual page number, VA[47:12].
+   * - ``m_tlb_req_asid``
+     - out
+     - 16
+     - ASID of the walk (``s_ctx_asid`` when sent).
+   * - ``m_tlb_rsp_valid``
+     - in
+     - 1
+     - Walk response valid.
+   * - ``m_tlb_rsp_ready``
+     - out
+     - 1
+     - High in every cycle outside reset.
+   * - ``m_tlb_rsp_id``, ``_vpn``, ``_asid``
+     - in
+     - 1, 36, 16
+     - Echo of the request.
+   * - ``m_tlb_rsp_ppn``
+     - in
+     - 44
+     - Physical page number, PA[55:12].
+   * - ``m_tlb_rsp_fault``
+     - in
+     - 1
+     - The walk found no valid leaf. The other fields are ignored.
+   * - ``m_tlb_rsp_r``, ``_x``, ``_u``
+     - in
+     - 1 each
+     - Page permissions.
+   * - ``m_tlb_rsp_cacheable``
+     - in
+     - 1
+     - The page is cacheable memory.
+
+.. list-table:: Feedback and APB
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_fb_l1_valid``, ``s_fb_l1_pf_id``
+     - in
+     - 1, 12
+     - First demand hit in the L1D on a line this block prefetched, valid-only.
+   * - ``s_fb_l2_valid``, ``s_fb_l2_pf_id``
+     - in
+     - 1, 12
+     - First demand hit in the L2 on a line this block prefetched, valid-only.
+   * - ``s_apb_psel`` ... ``s_apb_pslverr``
+     - APB4
+     - 12-bit address, 32-bit data
+     - Register slave (``registers.rst``). PREADY is low in reset and in the
+       first cycle after it, and high from then on, so every access has zero
+       wait states. An access whose setup phase falls in the first cycle
+       after reset completes in its access phase.
+
+Retire tap
+----------
+
+The retire tap is valid-only and is never backpressured. Every overload inside
+the block becomes a counted drop. Instructions are decoded from ``s_ret_insn``
+as RV64IMAFD. A *load* is an instruction with opcode ``LOAD`` (integer, funct3
+0 to 6) or ``LOAD-FP`` (FP, funct3 2 and 3). Only loads with privilege user
+train and issue. Supervisor and machine lanes still update the dependence
+table, and their loads make ``rd`` not load-dependent.
+
+Dependence table
+~~~~~~~~~~~~~~~~
+
+The dependence table holds, for each of ``x1`` to ``x31``, two chains of
+``{producer PC hash, stamp}``, or is marked not load-dependent (NLD). A stamp
+is a 10-bit count of user-mode integer loads with ``rd != x0``, advanced once
+per such load in lane order. A stamp ``a`` is younger than ``b`` when
+``(a - b) mod 1024`` lies in 1 to 511. A younger lane sees the writes of older
+lanes of the same group.
+
+.. list-table:: Dependence table update
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Instruction
+     - Effect on ``rd`` (never on ``x0``)
+   * - User-mode integer load
+     - Chain 0 = ``{own hash, new stamp}``, chain 1 empty.
+   * - OP, OP-IMM, OP-32, OP-IMM-32 (M included)
+     - The two youngest distinct chains among the source registers' chains.
+       ``x0`` and NLD sources contribute nothing. NLD when none remains.
+   * - LUI, AUIPC, JAL, JALR, SYSTEM (CSR), AMO, LR, SC, OP-FP writing an
+       integer register, any load not in user mode
+     - NLD.
+   * - FP loads, stores, branches, FP operations writing FP registers
+     - No change.
+
+Chains do not expire by themselves, so a chain is marked *old* once its age
+could make the circular comparison wrong. When the stamp counter enters a new
+quarter ``q`` (its bits 9:8 change), every chain whose stamp has bits 9:8 equal
+to ``(q + 2) mod 4`` is marked old. A chain written in that cycle is young.
+Old chains rank below every young chain when the two youngest are picked.
+
+A context switch marks every register NLD. Reset does the same.
+
+Records and observations
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every user-mode load (integer or FP) yields a record ``{PC hash, VA, value,
+funct3, integer flag, stamp, generation}``. At most two records leave per
+cycle, the two oldest. A third or fourth user-mode load of a group still
+updates the dependence table, but its record is dropped (counter
+``DROP_RECORD``).
+
+A record whose ``rs1`` carries a chain also yields an observation
+``{producer hash, producer stamp, consumer hash, consumer VA}``. Chain 0 is
+used, or chain 1 when the consumer's chain-select bit is set. When the
+selected chain is empty, the other chain is used, so a select bit can never
+stick on an empty chain. The 256 chain-select bits are indexed by consumer
+hash bits 7:0, cleared by reset and kept across context switches.
+
+PC hash
+~~~~~~~
+
+.. code-block:: text
+
+   hash[15:0] = pc[17:2] ^ pc[33:18] ^ {pc[1], 1'b0, pc[47:34]}
+
+Bit ``i`` of the hash follows ``pc[i+2]``, so 4-byte-aligned code spreads over
+every set and both banks.
+
+.. list-table:: Hash fields
+   :header-rows: 1
+
+   * - Use
+     - Bits
+   * - Link table index, bank, tag
+     - ``hash[8:0]``, ``hash[0]``, ``hash[15:9]``
+   * - Stride table set, tag
+     - ``hash[5:0]``, ``hash[15:6]``
+   * - Chain-select bit
+     - consumer ``hash[7:0]``
+
+Prediction rules
+----------------
+
+Stride table
+~~~~~~~~~~~~
+
+The stride table has 256 entries, 64 sets of 4 ways, each with a 10-bit tag,
+the last VA (bits 47:0), a 24-bit signed stride and a 2-bit confidence ``Q``.
+Training runs in a 16-entry cache of recently used entries in front of the
+table. For a record with address ``a`` that finds its entry, ``S = a - last``.
+A difference outside the 24-bit signed range is a mismatch.
+
+* Match (``S == stride``): ``Q`` increments, saturating at 3.
+* Mismatch: ``Q`` decrements, saturating at 0, and ``stride = S`` unless ``Q``
+  was 3 before the update.
+* ``last = a`` in both cases.
+
+A record that misses the cache allocates or refills its entry (a new entry has
+``Q = 0`` and stride 0) and is not stride-confident. A record is
+*stride-confident* when it hit, ``Q`` was 2 or 3 before the update, ``S``
+matched and the stride is non-zero. Two records of one PC in one cycle are
+applied in order.
+
+A stride-confident load that is not being run ahead produces one prefetch to
+the L2 at ``a + D * stride``, with ``D`` from ``LIMITS.D`` clamped by the
+accuracy monitor, and only when that line differs from the line produced for
+the previous instance of the load.
+
+Link table
+~~~~~~~~~~
+
+The link table has 512 direct-mapped producer entries. An entry holds a tag,
+the last value read by the producer and its stamp, the run-ahead distance
+``K`` (1 to 16), a replacement hysteresis bit and four consumer slots. A slot
+holds a consumer hash and, for each ``alpha`` of 1, 2, 4 and 8, a 48-bit
+``beta`` with a 2-bit ``Q``.
+
+A record performs an *op* on its producer entry when the entry is valid or
+observations for its hash are pending. Observations wait in a 16-entry buffer
+until their producer's next op, in program order. A newer observation of the
+same producer instance and consumer replaces the older. When the buffer is
+full the oldest observation expires (``DROP_OB_EXPIRE``). Each bank has a
+32-entry op queue (``DROP_LINK_QUEUE`` when full).
+
+An op on a matching entry applies the observations whose producer stamp equals
+the entry's last-value stamp, pairing each consumer address with the value of
+the producer instance that fed it. Older observations of the producer are
+purged (``DROP_OB_PURGE``). For each applied observation and each ``alpha``:
+
+* ``beta_i = a - alpha * last_value``, computed at full width with both as
+  64-bit two's complement numbers. A ``beta_i`` outside the 48-bit signed
+  range is a mismatch and leaves that beta unusable until it is replaced by
+  a usable one.
+* Match: ``Q`` increments, saturating at 3.
+* Mismatch: ``Q`` decrements, saturating at 0, and ``beta = beta_i`` at once.
+
+The observation is *recognized* (``OBS_RECOGNIZED``) when it matched a beta
+whose ``Q`` was 2 or 3 before the update. A consumer with no slot takes an
+invalid slot, or else the slot whose best ``Q`` is lowest. When every ``Q`` of
+a slot reaches 0 after a mismatch, the consumer's chain-select bit flips.
+
+On a tag mismatch with observations pending for the producer, the entry is
+allocated (``LINKS_ALLOCATED``) unless its hysteresis bit protects a confident
+entry: the first conflict clears the bit, the second replaces. A new entry
+stores the value and stamp and applies nothing. Every op writes the record's
+value and stamp as the entry's last value.
+
+A slot *predicts* when its best ``alpha`` (highest ``Q``, ties to the smaller
+``alpha``) had ``Q >= 2`` before the update and the slot's observation in this
+op, if any, matched. The candidate address is ``alpha * V + beta`` with ``V``
+the record's value, at full width.
+
+Candidates
+~~~~~~~~~~
+
+.. list-table:: Candidate sources
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Source
+     - Type
+     - When
+   * - Direct
+     - prefetch to L1
+     - Every predicting slot of a producer op, one per distinct line. Not
+       sent while the producer is run ahead and a run-ahead read of it has
+       returned a word. None in the self-link slot's line while a hop chase
+       is active for the producer.
+   * - Value read
+     - value read
+     - A run-ahead or hop chase entry needs the producer's value, one read
+       per line among live entries.
+   * - Chase
+     - prefetch to L2
+     - Each slot of a chase entry on its returned word, ``alpha * v + beta``.
+   * - Stride
+     - prefetch to L2
+     - See `Stride table`_.
+
+When ``CTRL.L1_EN`` is 0, direct candidates issue as prefetches to the L2.
+
+Run-ahead and hop chases
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stride-confident producer with at least one predicting slot is *run ahead*
+when ``CTRL.RUNAHEAD_EN`` is set: a chase entry reads the producer's value
+``K`` instances ahead, at ``a + K * stride``, applies the load's size and sign
+(funct3) to the returned word and issues each slot's ``alpha * v + beta`` as a
+prefetch to the L2. ``K`` starts at 1 and increments, up to the K limit, when
+a producer instance retires while its own run-ahead read of that line is still
+waiting (the prefetch was late) or when a run-ahead read is dropped as a
+duplicate of a line already requested.
+
+A producer whose slot names its own hash is a *self-link*. A self-link
+producer that is not stride-confident starts a hop chase when
+``CTRL.HOP_EN`` is set and no chase is active for it: the chase reads the
+self-link candidate, then on each word sends the next hop's read first and
+the other slots' candidates after it, except those in the next read's line.
+A chase runs at most ``LIMITS.HOP_LIMIT`` hops ahead of the retiring producer
+and then parks with the next address unrequested. Each later op of the
+producer releases one hop.
+
+A value read that is dropped, answered with an error, or found in the filter
+ends its chain. This ends a null-terminated list at the null page and stops a
+cyclic list at the filter. A chase entry whose read has no answer within
+``CHASE_TIMEOUT`` cycles, or that stays parked that long, is freed
+(``DROP_TIMEOUT``), and a late answer to it is discarded.
+
+Request path
+------------
+
+Checks
+~~~~~~
+
+One candidate per cycle is taken, in the order value reads, chase, direct,
+stride, from per-source queues of four entries (``DROP_QUEUE_*`` when full).
+Checks are applied in the order of the table. The first that fails drops the
+candidate and increments exactly one counter.
+
+.. list-table:: Candidate checks
+   :header-rows: 1
+   :widths: 6 60 34
+
+   * - #
+     - Check
+     - Counter on failure
+   * - 1
+     - Generation is the current context generation.
+     - ``DROP_STALE``
+   * - 2
+     - ``CTRL.EN`` and the source's enable bit are set, and a link source is
+       not disabled by the accuracy monitor.
+     - ``DROP_DISABLED``
+   * - 3
+     - ``s_ctx_xlat_en`` is high.
+     - ``DROP_XLAT_OFF``
+   * - 4
+     - The full-width address fits 64-bit signed and bits 63:47 are equal.
+     - ``DROP_NONCANON``
+   * - 5
+     - The page number VA[47:12] is not 0.
+     - ``DROP_NULL``
+   * - 6
+     - A value read's bytes lie in one aligned 8-byte word.
+     - ``DROP_CROSS``
+   * - 7
+     - The micro-TLB entry for the page is not a fault.
+     - ``DROP_FAULT``
+   * - 8
+     - The page has R, U and cacheable set.
+     - ``DROP_PERM``
+   * - 9
+     - On a micro-TLB miss, the four-entry miss queue has room.
+     - ``DROP_MISSQ``
+   * - 10
+     - Translated under the current TLB generation when it reaches the
+       output queue.
+     - ``DROP_TLB_STALE``
+   * - 11
+     - The physical line is not in the 64-entry recent-line filter.
+     - ``DROP_FILTER``
+   * - 12
+     - A value read that needs the L2 finds a free read-table entry (16).
+     - ``DROP_ORT_FULL``
+
+A candidate is translated for its own page only. The 16-entry micro-TLB holds
+translations of the current ASID, including fault entries, so a bad page costs
+one walk. A miss sends a walk (at most two outstanding, to distinct pages)
+and parks the candidate in the miss queue, which replays in arrival order
+while hits go on. A walk response that does not match a live walk by id, VPN
+and ASID, or that belongs to an older TLB or context generation, is discarded
+(``DROP_TLB_UNMATCHED``). The L2 TLB must answer every walk it accepts,
+because a walk slot is reused only after its answer. The ASID may change only
+together with a context switch, since the micro-TLB holds translations of one
+ASID.
+
+Value reads
+~~~~~~~~~~~
+
+A value read is served from the last four returned lines when it finds its
+line there, waits on an outstanding read of the same line, is dropped with
+``DROP_FILTER`` when its line is in the filter, and is otherwise issued with
+its read-table index as ``m_l2_req_tag``. The L2 must answer every value read
+it accepts, in any order. An answer is matched on tag and echoed line. One that
+matches no live read is discarded (``DROP_RSP_UNMATCHED``). An answer with
+``m_l2_rsp_error`` ends the chains waiting on it (``DROP_L2_ERR``).
+
+Filter and output queue
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The recent-line filter holds the physical lines of the last 64 requests that
+entered the two-entry output queue, of every type. No line is requested twice
+while it is in the filter window. Candidates for one line from several
+sources reach the filter in arbitration order, so the first one issues and
+the others are dropped. A value read meeting a prefetch of its line already
+in the filter is dropped the same way, and its chain ends.
+
+Issued requests are counted by type (``ISSUE_PF_L2``, ``ISSUE_PF_L1``,
+``ISSUE_VREAD``) when the L2 accepts them.
+
+Prefetch identifier
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``pf_id`` format
+   :header-rows: 1
+
+   * - Source
+     - Bit 11
+     - Bits 10:0
+   * - Stride table
+     - 0
+     - ``{3'b000, set[5:0], way[1:0]}``
+   * - Link (direct and chase)
+     - 1
+     - ``{index[8:0], slot[1:0]}``
+   * - Value read
+     - 0
+     - 0
+
+Context switch
+--------------
+
+A context switch (``s_ctx_switch``) starts a new context generation. Lanes
+retiring in the same cycle as the event belong to the new context. The block
+then:
+
+* clears the dependence table, the observation buffer, the op queues, every
+  chase entry, every candidate queue, the miss queue, the micro-TLB and the
+  value buffer,
+* drops items of the old generation still in pipelines where they are
+  checked (``DROP_STALE``). A value read of the old generation gets no
+  notice, since its chase entry is cleared by the same switch,
+* withdraws any request waiting in the output queue (``DROP_WITHDRAW``). This
+  is the one case where ``m_l2_req_valid`` falls without a transfer. A value
+  read withdrawn this way frees its read-table entry at once,
+* marks value reads already accepted by the L2 (including one accepted in the
+  cycle of the event) and walks in flight as stale, so their answers are
+  discarded and free their entries.
+
+The stride table, the link table and the chain-select bits are kept. Nothing
+derived from retire traffic before the switch issues after it.
+
+TLB flush
+---------
+
+A TLB flush (``s_ctx_flush``) starts a new TLB generation. The micro-TLB is
+cleared, walks in flight are marked stale, and every candidate translated
+under the old generation and not yet issued is dropped (``DROP_TLB_STALE``),
+including a request waiting in the output queue, which is withdrawn as for a
+context switch. Value reads dropped this way end their chains.
+
+Order and outcome where requests meet
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Two records of one PC in one cycle
+     - The stride entry is updated by both, in program order. The link ops run
+       in program order on the same bank, and the second sees the first's
+       value.
+   * - Two ops on one link entry in consecutive cycles
+     - The second sees the first's write (forwarded). The result equals
+       applying them one after the other.
+   * - Candidates for one line from several sources
+     - Resolved by the filter in arbitration order (value read, chase,
+       direct, stride). The first issues.
+   * - Value read meets a prefetch of its line in the filter
+     - The value read is dropped (``DROP_FILTER``) and its chain ends.
+   * - Value read meets an outstanding value read of its line
+     - It waits for that line and is served from it.
+   * - L2 answer in the cycle of a context switch or TLB flush
+     - The answer is matched against the read table as it was before the
+       event. A word for a chase entry cleared by the switch is discarded.
+   * - Walk answer in the cycle of a flush
+     - Discarded (``DROP_TLB_UNMATCHED``).
+   * - Retire lane in the cycle of a context switch
+     - Belongs to the new context.
+
+Drop reasons
+------------
+
+Every candidate or record that does not issue is counted exactly once. The
+counter indices and offsets are in ``registers.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Counter
+     - Reason
+   * - ``DROP_RECORD``
+     - Third or fourth user-mode load of a retire group.
+   * - ``DROP_OB_EXPIRE``
+     - Observation expired from a full observation buffer.
+   * - ``DROP_OB_PURGE``
+     - Observation of an older producer instance purged.
+   * - ``DROP_LINK_QUEUE``
+     - Link op queue full.
+   * - ``DROP_STRIDE_QUEUE``
+     - Stride miss queue full.
+   * - ``DROP_CHASE_FULL``
+     - Chase allocation with no free entry.
+   * - ``DROP_QUEUE_VREAD``, ``_CHASE``, ``_DIRECT``, ``_STRIDE``
+     - Candidate queue of that source full (direct includes the link's own
+       candidate buffer).
+   * - ``DROP_STALE``
+     - Old context generation.
+   * - ``DROP_DISABLED``
+     - Source or block disabled, or link disabled by the accuracy monitor.
+   * - ``DROP_XLAT_OFF``
+     - Translation disabled.
+   * - ``DROP_NONCANON``, ``DROP_NULL``, ``DROP_CROSS``
+     - Address checks.
+   * - ``DROP_FAULT``, ``DROP_PERM``, ``DROP_MISSQ``
+     - Translation checks.
+   * - ``DROP_FILTER``
+     - Line in the recent-line filter.
+   * - ``DROP_L2_ERR``
+     - Value read answered with an error.
+   * - ``DROP_TIMEOUT``
+     - Chase entry freed after ``CHASE_TIMEOUT``.
+   * - ``DROP_RSP_UNMATCHED``, ``DROP_TLB_UNMATCHED``
+     - Answer matching no live request.
+   * - ``DROP_TLB_STALE``
+     - Translated under an older TLB generation.
+   * - ``DROP_WITHDRAW``
+     - Request withdrawn from the output queue by a context switch.
+   * - ``DROP_ORT_FULL``
+     - No free read-table entry.
+   * - ``DROP_CHASE_EVT``
+     - A chase-to-link event (late, duplicate, word) lost for lack of a cycle.
+
+Numbers
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Parameter
+     - Value
+     - Define
+   * - Retire lanes, records per cycle
+     - 4, 2
+     - ``MPF_LANES``, ``MPF_REC_LANES``
+   * - Stamp width
+     - 10 bits
+     - ``MPF_STAMP_W``
+   * - Context and TLB generation width
+     - 4 bits each
+     - ``MPF_GEN_W``, ``MPF_TGEN_W``
+   * - Stride table, training cache
+     - 64 x 4, 16
+     - ``MPF_STRIDE_*``
+   * - Link table, banks, slots
+     - 512, 2, 4
+     - ``MPF_LINK_*``
+   * - Observation buffer, op queue per bank
+     - 16, 32
+     - ``MPF_OB_ENTRIES``, ``MPF_LINK_QUEUE_DEPTH``
+   * - Chase entries, hop limit, ``CHASE_TIMEOUT``
+     - 32, 8, 256 cycles
+     - ``MPF_CHASE_*``, ``MPF_HOP_MAX``
+   * - Candidate queue, miss queue, walks
+     - 4, 4, 2
+     - ``MPF_CAND_QUEUE_DEPTH``, ``MPF_MISSQ_DEPTH``, ``MPF_WALKS``
+   * - Micro-TLB, filter, read table, value buffer
+     - 16, 64, 16, 4
+     - ``MPF_UTLB_ENTRIES`` ...
+   * - Output queue
+     - 2
+     - ``MPF_OUTQ_DEPTH``
+   * - Accuracy table, issues before a verdict, epoch
+     - 64, 16, 512
+     - ``MPF_ACC_*``
+   * - Direct-path latency target
+     - 6 cycles
+     - from ``s_ret_valid`` to ``m_l2_req_valid`` on a micro-TLB hit
+
+Every chase entry completes or is freed within ``CHASE_TIMEOUT`` cycles of its
+last read or park. The L2 value-read latency the tracker is sized for is 20
+to 40 cycles.
+
+.. include:: registers.rst

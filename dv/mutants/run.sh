@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# Applies each mutant of the table to a copy of the repository and runs its test.
+# Usage: run.sh TABLE [ID ...]. A mutant is killed only when its test builds and then fails.
+set -u
+table=$1
+shift
+root=$(git rev-parse --show-toplevel)
+work=${MUTANT_WORK:-$root/build/mutants}
+jobs=${MUTANT_JOBS:-4}
+mkdir -p "$work"
+
+run_one() {
+  local id=$1 file=$2 old=$3 new=$4 target=$5
+  local copy="$work/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
+  if ! python3 - "$copy/$file" "$old" "$new" <<'PY'
+import sys
+path, old, new = sys.argv[1:4]
+lines = open(path).read().split("\n")
+hits = [i for i, line in enumerate(lines) if line.strip() == old]
+if len(hits) != 1:
+    sys.exit(1)
+indent = lines[hits[0]][: len(lines[hits[0]]) - len(lines[hits[0]].lstrip())]
+lines[hits[0]] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  then
+    echo -e "$id\tline-gone"
+    return
+  fi
+  if ! make -C "$copy" --no-print-directory "build-$target" >"$copy/build.log" 2>&1; then
+    echo -e "$id\tno-build"
+    return
+  fi
+  if timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory "$target" >"$copy/test.log" 2>&1; then
+    echo -e "$id\tsurvived"
+  else
+    rc=$?
+    if [ "$rc" -eq 124 ]; then
+      echo -e "$id\ttimeout"
+    else
+      echo -e "$id\tkilled"
+    fi
+  fi
+}
+export -f run_one
+export root work
+
+tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind operator old new target status; do
+  if [ "$#" -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then
+    continue
+  fi
+  case "$status" in removed*) continue ;; esac
+  printf '%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$old" "$new" "$target"
+done | xargs -0 -n 5 -P "$jobs" bash -c 'run_one "$@"' _ | sort >"$work/results.tsv"
+
+cat "$work/results.tsv"
+killed=$(grep -c $'\tkilled$' "$work/results.tsv")
+other=$(grep -vc $'\tkilled$' "$work/results.tsv")
+echo "mutants: $killed killed, $other not killed"
