@@ -348,7 +348,7 @@ module mpf_link_bank #(
 
   // first and second stage registers
   always @(posedge clk) begin
-    if (!rst_n || ctx_switch) begin
+    if (!rst_n) begin
       s2_valid_reg <= 1'b0;
     end else begin
       s2_valid_reg <= s1_valid;

@@ -770,7 +770,9 @@ static int test_context_switch(Bench &bench) {
   Program p;
   uint64_t node = 0x300000;
   uint16_t prev = 0;
-  for (int i = 0; i < 100; i++) {
+  int switch_at = 0;
+  uint64_t switch_line = 0;
+  for (int i = 0; i < 112; i++) {
     Record r;
     r.hash = P;
     r.va = node;
@@ -781,17 +783,24 @@ static int test_context_switch(Bench &bench) {
     r.obs_stamp = prev;
     prev = r.stamp;
     node += 0x40;
+    if (i == 100) {
+      p.cycle();
+      switch_at = int(p.steps.size());  // this group belongs to the new context
+      switch_line = r.va >> 6;
+    }
     p.add(r);
   }
-  int switch_at = int(p.steps.size());
   p.gap(10);
   uint64_t base = bench.now;
   bench.run(p, 20, switch_at);
-  int late = 0;
+  int after = 0;
   for (auto &a : bench.activity)
-    if (a.first >= base + switch_at) late++;
-  c.expect(late == 0, "output after the switch from records before it", late, 0);
-  c.expect(bench.bad_gen == 0, "output of the old generation", bench.bad_gen, 0);
+    if (a.first >= base + switch_at) after++;
+  c.expect(bench.bad_gen == 0, "output of the old generation after the switch", bench.bad_gen, 0);
+  c.expect(after > 0, "no output from the records of the new context");
+  bool probed = false;
+  for (auto &x : bench.got[1].probe) probed |= (x.line == switch_line);
+  c.expect(probed, "no op for the record retiring in the switch cycle");
   c.expect(bench.got_cnt.queue_drop > 0, "queue did not fill before the switch");
   return c.fails;
 }

@@ -1,0 +1,443 @@
+Link table (mpf_link)
+=====================
+
+The link table learns linear links ``a = alpha * v + beta`` between the value
+``v`` of a producer load and the address ``a`` of a consumer load, following
+"Modeling load address behaviour through recurrences", section III.B. It holds
+512 direct-mapped producer entries in two banks of 256, selected by
+``hash[0]``. Each bank keeps its entries in one ``mpf_ram_1r1w`` of 256 words
+of 955 bits, with the valid bits in flops, and runs one producer op per cycle.
+Training is applied when the producer's own entry is read, so one producer
+instance costs one read-modify-write. Observations made by consumers wait in
+a 16-entry observation buffer (OB) until that op.
+
+.. list-table:: Modules
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``mpf_link``
+     - Record and observation registers, producer test, bank queues and
+       table read selection, verdict routing, event counts
+   * - ``mpf_link_ob``
+     - Observation buffer with its age order, candidate selection for the
+       two banks, insertion, replacement and expiry
+   * - ``mpf_link_queue``
+     - Op queue of one bank, two pushes and one pop per cycle
+   * - ``mpf_link_bank``
+     - Table RAM, valid, pending-K and proven arrays, the op pipeline with
+       forwarding, run-ahead, hop and probe outputs, chain-select flip queue
+   * - ``mpf_link_update``
+     - Compare and update of the four slots, slot choice and predictions
+   * - ``mpf_link_direct``
+     - Line merge and the direct candidate buffer of one bank
+   * - ``mpf_link_count``
+     - Carries event counts above 7 per cycle over to later cycles
+
+Entry format
+------------
+
+.. list-table:: Table word (955 bits)
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 6:0
+     - tag
+     - ``hash[15:9]`` of the producer
+   * - 70:7
+     - value
+     - Last value of the producer
+   * - 80:71
+     - stamp
+     - Stamp of that value's producer instance
+   * - 85:81
+     - K
+     - Run-ahead distance, 1 to 16
+   * - 86
+     - hyst
+     - Replacement hysteresis bit
+   * - 303:87
+     - slot 0
+     - See below; slot ``s`` starts at bit ``87 + 217 * s``
+   * - 954:738
+     - slot 3
+     -
+
+.. list-table:: Slot (217 bits, offsets within the slot)
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - valid
+     -
+   * - 16:1
+     - hash
+     - Consumer PC hash
+   * - 17 + 50a +: 48
+     - beta[a]
+     - 48-bit two's complement, ``alpha = 1 << a`` for ``a`` = 0 to 3
+   * - 65 + 50a +: 2
+     - Q[a]
+     - Confidence of ``beta[a]``
+
+A beta that could not be stored is kept as the value ``-2^47`` with ``Q = 0``.
+This value is reserved: a ``beta_i`` of exactly ``-2^47`` is treated like one
+outside the 48-bit range, so the marker never matches and never predicts.
+
+Operation
+---------
+
+Producers and ops
+~~~~~~~~~~~~~~~~~
+
+A record with ``s_rec_int`` set performs an op on its entry (index
+``hash[8:0]``) when any of these holds:
+
+* the entry is valid, or an earlier op on that index has been issued,
+* the OB, or an older lane of the same retire group, holds an observation
+  whose producer hash equals the record's hash,
+* the record carries its own observation (its observation hash equals its own
+  hash, a self-observation).
+
+Other records do not enter the bank. A self-observation travels with its
+record's op and never enters the OB. Every other observation, including one
+made by an FP load, is written into the OB.
+
+Observation buffer
+~~~~~~~~~~~~~~~~~~
+
+An OB entry holds the producer hash and stamp, the consumer hash and address,
+and the retire group and lane that made it. Entries are kept in program order.
+An observation with the same producer hash, producer stamp and consumer hash
+as a live entry replaces it and becomes the youngest. When no entry is free,
+the oldest one expires (``DROP_OB_EXPIRE``). Entries used or purged by an op
+are freed in the cycle the op leaves its second stage, before insertion in the
+same cycle. Note that expiry is decided when an observation is written, so an
+op still waiting in its bank queue has not yet freed its observations.
+
+An op sees only observations made by records older than its own record: those
+of earlier retire groups and of older lanes of its own group. This holds also
+for an op that waited in the queue. A replacement moves the observation to the
+replacing record, so an older op that is still queued no longer sees it.
+
+Op rules
+~~~~~~~~
+
+The op reads its entry and compares the tag. Its candidate observations are
+its self-observation first, then the visible OB observations of its hash,
+newest first. At most four are taken.
+
+On a tag match:
+
+#. Each taken observation whose producer stamp equals the entry's stamp is
+   applied. Every other visible observation of the producer is purged
+   (``DROP_OB_PURGE``), whatever its stamp, because after this op the entry
+   holds a younger stamp.
+#. An applied observation updates the slot of its consumer hash. Among
+   applied observations without a slot only the first takes one, and the
+   others are purged. The slot taken is the lowest invalid slot not used by
+   another observation of the op, or else the slot whose best ``Q`` is lowest
+   (lowest index on a tie).
+#. For each ``alpha``, ``beta_i = a - alpha * last_value`` at 68 bits. A
+   ``beta_i`` that fits the 48-bit signed range (and is not ``-2^47``) and
+   equals ``beta[a]`` is a match: ``Q`` increments, saturating at 3. Any
+   other usable ``beta_i`` is a mismatch: ``Q`` decrements, saturating at 0,
+   and ``beta[a] = beta_i``. An unusable ``beta_i`` stores the marker with
+   ``Q = 0``. A newly taken slot stores every ``beta_i`` (or the marker) with
+   ``Q = 0``.
+#. An observation is recognized (``OBS_RECOGNIZED``) when some ``alpha``
+   matched while its ``Q`` was 2 or 3.
+#. When an applied observation of an existing slot leaves all four ``Q`` at 0,
+   a chain-select flip is sent with index ``consumer hash[7:0]``. This repeats
+   on every such observation.
+#. If a pending-K event is set for the index, ``K`` becomes
+   ``min(K + 1, ctrl_k_limit)`` and the event is cleared.
+#. The entry takes the record's value and stamp, and the hysteresis bit is set
+   when any valid slot holds a ``Q`` of 2 or 3 after the update.
+
+On a tag mismatch (or an invalid entry) with at least one candidate
+observation, a valid entry with the hysteresis bit set only clears the bit.
+Otherwise the entry is allocated (``LINKS_ALLOCATED``): tag, value and stamp
+of the record, ``K = 1``, hysteresis 0, all slots invalid, and the pending-K
+and proven flags of the index cleared. An allocation applies and purges
+nothing. Without a candidate observation a mismatching op changes nothing.
+
+Predictions
+~~~~~~~~~~~
+
+Predictions use the slots as the op found them. A slot predicts when the op
+hit, the slot is valid and was not taken for a new consumer in this op, its
+best ``alpha`` (highest ``Q``, ties to the smaller ``alpha``) has ``Q >= 2``
+and a usable beta, and the slot's observation in this op, if any, matched at
+that ``alpha``. Its candidate is ``alpha * V + beta`` at 68 bits with ``V``
+the record's value, and ``va_ok`` is 0 when the sum does not fit 64-bit
+signed. A slot whose consumer hash equals the record's hash is a self slot.
+
+Let ``conf`` be a valid, confident stride verdict for the record.
+
+.. list-table:: Outputs of one op
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Output
+     - Condition
+     - Content
+   * - Run-ahead allocation
+     - ``ctrl_runahead_en``, ``conf`` and a predicting slot
+     - Kind RUNAHEAD, ``va = record VA + min(K, ctrl_k_limit) * stride`` at
+       68 bits, funct3, predicting slots
+   * - Hop allocation
+     - ``ctrl_hop_en``, a predicting self slot, not ``conf``, no hop chase
+       active for the index
+     - Kind HOP, ``va`` = candidate of the lowest predicting self slot,
+       funct3, predicting slots
+   * - Grant
+     - As for a hop, but a chase is active and one of them is parked
+     - Kind GRANT, index and generation
+   * - Run-ahead notice
+     - ``conf``
+     - Producer hash, ``on`` = run-ahead allocated
+   * - Probe
+     - Tag match
+     - Index, record VA line, generation
+   * - Direct candidates
+     - ``ctrl_direct_en``, and not (run-ahead allocated and proven)
+     - One per predicting slot and VA line, lowest slot first, pf_id
+       ``{1, index, slot}``, prefetch to L1
+
+When a self slot predicts and a hop chase is active for the index, or the op
+allocates one, no direct candidate is sent in that self slot's line (the self
+slot's own candidate included). Allocation payload slots carry the best
+``alpha`` code, its beta and the self flag.
+
+A hop chase is active for the index when any ``s_hop_valid`` entry has that
+``s_hop_index``. A chase event of kind LATE or DUP sets the pending-K flag of
+its index, DUP also clears the proven flag, and WORD sets it. On the same edge
+an allocation clears both flags, and an event wins over the clearing of a
+consumed pending-K flag.
+
+Pipeline
+--------
+
+The record bus is valid in cycle 1, the DT cycle of mpf_dep. Its observation
+fields are combinational from the DT update, so they are registered before
+any use, and the producer test runs in cycle 2. To keep the read in cycle 1,
+the oldest integer record of each bank reads its entry at once when that bank
+has no queued op and no record of the previous group waiting to be pushed. In
+cycle 2 such an op is kept or killed by the producer test. Any other producer
+op is pushed into its bank queue in cycle 2 and reads the table when it reaches
+the head, which is then its cycle 1.
+
+.. list-table:: Op pipeline of one bank (op read in cycle 1)
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Work
+   * - 1
+     - Table read issued (queue head, else the bypassing record). Record and
+       observation fields registered.
+   * - 2
+     - Producer test and queue push. Table data, forwarding, tag check, OB
+       selection, stamp pairing, OB removal and purge count, 16
+       ``beta_i`` subtractions at 68 bits, K step, hop chase lookup.
+   * - 3
+     - Stride verdict of a bypassed op arrives. Slot match, slot choice,
+       compare and ``Q`` update, write-back to the RAM. Best ``alpha`` on the
+       old ``Q`` and four ``alpha * V + beta`` sums. ``K * stride`` by shift
+       and add and the run-ahead address. Allocation, notice, probe and flips
+       registered.
+   * - 4
+     - Line merge. The first direct candidate leaves on ``m_cand`` when the
+       bank's candidate buffer is empty. Allocation, probe, notice and flip
+       outputs are valid.
+
+For a bypassed op a direct candidate is therefore on ``m_cand`` in cycle 4,
+which is the cycle the block budget gives to the candidate queue in mpf_xlat.
+Note that ``m_cand`` is combinational from the cycle-4 registers through the
+line compare and the buffer bypass (about 0.5 ns), which mpf_xlat's input
+logic must allow for. Every other output comes straight from a register.
+
+The stride verdict of a record arrives two cycles after it on the same lane.
+A bypassed op takes it from ``s_verdict_*`` in cycle 3. For a queued record
+the lane remembers its queue slot and writes the verdict into that slot, or
+passes it straight to the op when the slot is popped in that very cycle.
+
+Hazards and forwarding
+----------------------
+
+The RAM is read-first with one cycle of latency, and an op writes its entry at
+the end of cycle 3, so the two ops ahead of an op on the same bank may hold
+newer data than the RAM returns. The op in cycle 2 takes its entry from, in
+this order:
+
+#. the op now in cycle 3 on the same index: tag, valid, value, stamp and K
+   are taken from that op's record and registered decisions (allocation
+   depends only on registered state), and the slots are taken one cycle
+   later from its write-back register,
+#. the write-back register of the op that left cycle 3 one cycle ago,
+#. the RAM and the valid flops.
+
+The subtraction in cycle 2 uses the forwarded last value, which is the
+previous record's value, so it stays outside the compare-and-update loop. The
+loop itself runs from the write-back register through the 2:1 forward
+multiplexer, slot match, slot choice, beta compare and ``Q`` update, back into
+the write-back register. An op that is killed, or that belongs to an old
+generation when it enters cycle 2, never writes and is never forwarded.
+
+OB candidate selection runs in cycle 2 on the registered OB state, and the
+entries used or purged are freed at the end of that cycle, so a back-to-back
+op on the same producer sees the buffer without them. The staged observation
+of the older lane of the same group is offered to the younger lane's bypassed
+op in cycle 2; if that op uses or purges it, it is not written into the OB.
+
+Two records of one bank in one group run in order: the older bypasses, the
+younger is pushed, and no later record bypasses until the queue and the push
+are empty.
+
+Queues and buffers
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Structure
+     - Depth
+     - Full
+   * - Bank op queue (flops, 207 bits per entry)
+     - 32
+     - The push is dropped (``DROP_LINK_QUEUE``); the older lane is admitted
+       first
+   * - Direct candidate buffer, per bank
+     - 4
+     - Candidates that do not fit are dropped (``DROP_QUEUE_DIRECT``)
+   * - Chain-select flip queue, per bank
+     - 8
+     - The flip is lost without a count
+
+A bank serves one op per cycle and receives at most two. The queue depth
+covers the worst burst the block is specified for: a 256-entry reorder buffer
+of a three-instruction list loop retires about 85 loads at 1.33 per cycle into
+one bank over about 64 cycles, which leaves about 21 ops waiting, inside 32.
+A stream above one op per cycle into one bank for longer is not sustainable
+and is dropped and counted. An op waits at most about 33 cycles, well inside
+the 64 cycles for which the 8-bit group order of the OB is exact.
+
+Context switch and reset
+------------------------
+
+On ``ctx_switch`` the OB, the registered observations of the previous group,
+both bank queues, the verdict routing, ops in cycle 2, the candidate stages
+and buffers, and the allocation, probe and notice registers are cleared. An
+op in cycle 3 finishes its table write. Records of the switch cycle carry the
+new generation and proceed. Direct candidates, allocations and probes are
+also gated by ``gen == ctx_gen`` at the output. The table, its valid, pending
+and proven flags and the flip queue are kept.
+
+Reset clears every valid flag, the queues, the OB, the pending and proven
+arrays and the pipeline valids. The table RAM is not cleared, because its
+valid bits are in flops.
+
+Event counts
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Counter
+     - Counted
+   * - ``DROP_OB_EXPIRE``
+     - Observation expired from a full OB (up to 2 per cycle)
+   * - ``DROP_OB_PURGE``
+     - Visible observation of a hit producer that was not applied, and
+       applied observation left without a slot
+   * - ``DROP_LINK_QUEUE``
+     - Producer op dropped at a full bank queue
+   * - ``OBS_RECOGNIZED``
+     - Applied observation that matched a beta with ``Q`` of 2 or 3
+   * - ``LINKS_ALLOCATED``
+     - Entry allocations
+   * - ``DROP_QUEUE_DIRECT``
+     - Direct candidate dropped at a full candidate buffer
+
+Counts above 7 in one cycle are carried over and reported in later cycles, so
+the totals are exact.
+
+Timing
+------
+
+The compare-and-update loop was estimated from its logic depth, not from
+synthesis: write-back register and forward multiplexer (0.1 ns), 16-bit
+consumer hash compare (0.2 ns), slot choice (0.3 ns), routing of ``beta_i``
+to the slot (0.15 ns), 48-bit compare (0.25 ns), ``Q`` update and confidence
+(0.2 ns) and the write-data multiplexer (0.1 ns), about 1.3 ns plus register
+overhead against the 2.5 ns cycle at the slow corner. The longest paths of the
+unit are outside the loop: RAM data to the 68-bit subtraction in cycle 2 and
+the ``alpha * V + beta`` sums in cycle 3, each about 2 ns.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/link`` drives the record, verdict, hop and
+event inputs of ``mpf_link`` directly and compares every bank lane output
+(direct candidates, allocations, probes, run-ahead notices, flips) and the
+event counts with a reference model written from this document
+(``link_ref.h``), which handles records one at a time in program order. The
+checker ``rtl/sva/mpf_link_checker.sv`` is bound in and asserts queue bounds,
+one op per bank and cycle, forwarding source, the marker rule, generation of
+outgoing candidates and allocations, and the OB age order.
+
+Run it with ``make -C dv/unit/link``. It prints one line per case and ends
+with ``N passed, N failed``.
+
+.. list-table:: Cases
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Checks beyond the reference comparison
+   * - stamp_pairing
+     - A dropped producer record and a consumer retiring after the next
+       producer instance: three purges, and every candidate is a true
+       consumer address
+   * - beta48
+     - Betas at ``2^47 - 64`` train, a beta of ``-2^47`` never predicts, a
+       sum past 64 bits leaves with ``va_ok = 0``, a ``beta_i`` wrapping past
+       ``2^47`` stops predictions
+   * - back_to_back
+     - Ops on one entry every cycle with the consumer in the older lane, then
+       two entries of one bank alternating
+   * - line_merge
+     - Two consumers in one line give one candidate
+   * - self_loop
+     - 85 self-link ops at 1.33 per cycle into one bank without a drop; 240
+       ops drop within 4 of a queue count
+   * - hysteresis
+     - First conflict clears the bit, the second allocates
+   * - flip
+     - First flip after three mismatches, with the consumer's index
+   * - runahead
+     - Distances for ``K`` = 1, 2, 3 after LATE and DUP events; direct
+       candidates stop while proven
+   * - hop
+     - Hop allocation, no allocation while a chase runs, grant when parked,
+       nothing in the hop line
+   * - context_switch
+     - Nothing leaves after a switch from records before it
+   * - random
+     - 2,500 producer instances of five producers, seed 20261, with dropped
+       records, late consumers, FP consumers, noise and betas near
+       ``±2^47``; direct candidates must equal the reference stream less
+       exactly the counted buffer drops
+
+The reference does not model cycles, so the cases keep the OB below 16 live
+observations and, except where stated, the bank queues short.
