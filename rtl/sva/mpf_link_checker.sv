@@ -20,6 +20,9 @@ module mpf_link_checker #(
     input wire [1:0] wb_valid,
     input wire [1:0] index_match,
     input wire [1:0] write_en,
+    input wire [1:0] hit,
+    input wire [ENTRY_W-1:0] read_entry_0,
+    input wire [ENTRY_W-1:0] read_entry_1,
     input wire [ENTRY_W-1:0] write_entry_0,
     input wire [ENTRY_W-1:0] write_entry_1,
 
@@ -43,6 +46,23 @@ module mpf_link_checker #(
         if (entry[E_SLOTS+s*SLOT_W+1+`MPF_HASH_W+a*(BW+2)+:BW] == UNUSABLE &&
             entry[E_SLOTS+s*SLOT_W+1+`MPF_HASH_W+a*(BW+2)+BW+:2] != 2'd0) begin
           unusable_ok = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  // an update moves Q by one step at most, or clears it
+  function automatic logic q_step_ok(input logic [ENTRY_W-1:0] entry_old,
+                                     input logic [ENTRY_W-1:0] entry_new);
+    logic [1:0] q_old;
+    logic [1:0] q_new;
+    q_step_ok = 1'b1;
+    for (int s = 0; s < `MPF_LINK_SLOTS; s++) begin
+      for (int a = 0; a < `MPF_ALPHAS; a++) begin
+        q_old = entry_old[E_SLOTS+s*SLOT_W+1+`MPF_HASH_W+a*(BW+2)+BW+:2];
+        q_new = entry_new[E_SLOTS+s*SLOT_W+1+`MPF_HASH_W+a*(BW+2)+BW+:2];
+        if (q_new != 2'd0 && q_new != q_old && q_new != q_old + 2'd1 && q_new != q_old - 2'd1) begin
+          q_step_ok = 1'b0;
         end
       end
     end
@@ -88,6 +108,15 @@ module mpf_link_checker #(
   a_unusable_1 :
   assert property (@(posedge clk) disable iff (!rst_n) write_en[1] |-> unusable_ok(write_entry_1));
 
+  a_q_step_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_op[0] && hit[0] |-> q_step_ok(
+      read_entry_0, write_entry_0
+  ));
+  a_q_step_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_op[1] && hit[1] |-> q_step_ok(
+      read_entry_1, write_entry_1
+  ));
+
   // nothing of an old context leaves
   a_cand_gen_0 :
   assert property (@(posedge clk) disable iff (!rst_n) m_cand_valid[0] |->
@@ -125,6 +154,9 @@ bind mpf_link mpf_link_checker u_link_checker (
       g_bank[0].u_bank.wb_index_reg == g_bank[0].u_bank.s3_index
     }),
     .write_en({g_bank[1].u_bank.write_en, g_bank[0].u_bank.write_en}),
+    .hit({g_bank[1].u_bank.s3_hit_reg, g_bank[0].u_bank.s3_hit_reg}),
+    .read_entry_0(g_bank[0].u_bank.s3_entry),
+    .read_entry_1(g_bank[1].u_bank.s3_entry),
     .write_entry_0(g_bank[0].u_bank.write_entry),
     .write_entry_1(g_bank[1].u_bank.write_entry),
     .m_cand_valid(m_cand_valid),

@@ -936,6 +936,7 @@ int main(int argc, char **argv) {
   VerilatedContext ctx;
   ctx.commandArgs(argc, argv);
   ctx.randReset(2);
+  ctx.fatalOnError(false);
   Bench bench(&ctx);
   struct Test {
     const char *name;
@@ -951,13 +952,17 @@ int main(int argc, char **argv) {
   int passed = 0, failed = 0;
   for (auto &t : tests) {
     int fails = t.fn(bench);
+    if (ctx.gotError()) {
+      printf("  [%s] FAIL: assertion failed\n", t.name);
+      fails++;
+      ctx.gotError(false);
+    }
     printf("%-16s %s\n", t.name, fails ? "FAIL" : "pass");
     if (fails)
       failed++;
     else
       passed++;
   }
-  if (ctx.gotError()) failed++;
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
