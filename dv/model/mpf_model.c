@@ -1,0 +1,774 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mpf_model.h"
+
+#define M48 ((1ull << 48) - 1)
+#define UNSURE_CYCLES 8
+#define HOP_CHAIN_MAX 64
+#define K_RANGE 16
+
+enum { SRC_VREAD, SRC_CHASE, SRC_DIRECT, SRC_STRIDE, NUM_SRC };
+
+typedef struct {
+  int valid;
+  uint16_t hash;
+  uint16_t stamp;
+  int old;
+} chain_t;
+
+typedef struct {
+  int valid;
+  uint16_t hash;
+  uint16_t stamp;
+  uint16_t consumer;
+  uint64_t va;
+} obs_t;
+
+typedef struct {
+  uint16_t hash;
+  uint64_t va;
+  uint64_t value;
+  int funct3;
+  int is_int;
+  uint16_t stamp;
+  obs_t obs;
+} record_t;
+
+typedef struct {
+  int valid;
+  uint16_t tag;
+  uint64_t last;
+  int64_t stride;
+  int q;
+  uint64_t lru;
+  int ra_flag;
+  uint64_t ra_changed;
+  int has_line;
+  int line_epoch;
+  uint64_t line;
+} stride_entry_t;
+
+typedef struct {
+  int valid;
+  uint16_t hash;
+  uint64_t used;
+  uint64_t installed;
+} cache_entry_t;
+
+typedef struct {
+  int valid;
+  uint16_t consumer;
+  int64_t beta[4];
+  int usable[4];
+  int q[4];
+} slot_t;
+
+typedef struct {
+  int valid;
+  uint16_t tag;
+  uint64_t last;
+  uint16_t stamp;
+  int hyst;
+  slot_t slot[4];
+} link_entry_t;
+
+typedef struct {
+  int epoch;
+  int type;
+  uint64_t line;
+  int pf_id;
+  int src;
+  uint64_t cycle;
+  uint64_t left;
+} bucket_t;
+
+static struct {
+  int epoch;
+  int asid;
+  int xlat_en;
+  int ctrl;
+  int d;
+  int strict_stride;
+  uint64_t cycle;
+  uint64_t last_switch;
+
+  chain_t dt[32][2];
+  int written[32];
+  uint16_t stamp;
+  uint16_t group_stamp;
+  uint8_t csel[256];
+
+  obs_t ob[16];
+  int ob_count;
+
+  stride_entry_t stride[64][4];
+  cache_entry_t cache[16];
+  uint64_t use_count;
+  int stride_exact;
+
+  link_entry_t link[512];
+  int hop_seen[512];
+
+  record_t rec[4];
+  int rec_count;
+  int lane_loads;
+
+  uint64_t counter[NUM_CNT];
+  uint64_t runahead_sure;
+
+  map_t expected;
+  map_t allowed;
+  bucket_t *bucket;
+  uint64_t bucket_count;
+  uint64_t bucket_size;
+  uint64_t expected_total[NUM_SRC];
+  uint64_t expected_matched[NUM_SRC];
+  uint64_t allowed_total;
+  uint64_t allowed_matched;
+  uint64_t optional;
+} m;
+
+static const int alpha_of[4] = {1, 2, 4, 8};
+
+static int fits64(i128 x) { return x >= -((i128)1 << 63) && x < ((i128)1 << 63); }
+
+static int fits48(i128 x) { return x >= -((i128)1 << 47) && x < ((i128)1 << 47); }
+
+static int stamp_age(uint16_t stamp) { return (m.stamp - stamp) & 1023; }
+
+static int younger(uint16_t a, uint16_t b) {
+  int diff = (a - b) & 1023;
+  return diff >= 1 && diff <= 511;
+}
+
+// candidate store
+
+static uint64_t cand_key(int epoch, int type, uint64_t line, int pf_id) {
+  if (type == REQ_VREAD) pf_id = 0;
+  else if (!((pf_id >> 11) & 1)) pf_id &= 0xffc;
+  uint64_t key = mix64(line) ^ ((uint64_t)(epoch & 0xffff) << 40 | (uint64_t)type << 32 | (uint64_t)pf_id);
+  return mix64(key) | 1;
+}
+
+static void expect_cand(int src, int type, uint64_t va, int pf_id) {
+  uint64_t line = (va >> 6) & ((1ull << 58) - 1);
+  uint64_t *slot = map_insert(&m.expected, cand_key(m.epoch, type, line, pf_id));
+  if (*slot == 0) {
+    if (m.bucket_count == m.bucket_size) {
+      m.bucket_size = m.bucket_size ? m.bucket_size * 2 : 4096;
+      m.bucket = (bucket_t *)realloc(m.bucket, m.bucket_size * sizeof(bucket_t));
+    }
+    bucket_t *b = &m.bucket[m.bucket_count++];
+    b->epoch = m.epoch;
+    b->type = type;
+    b->line = line;
+    b->pf_id = pf_id;
+    b->src = src;
+    b->cycle = m.cycle;
+    b->left = 0;
+    *slot = m.bucket_count;
+  }
+  m.bucket[*slot - 1].left++;
+  m.expected_total[src]++;
+}
+
+static void allow_cand(int type, uint64_t va, int pf_id) {
+  uint64_t line = (va >> 6) & ((1ull << 58) - 1);
+  uint64_t *slot = map_insert(&m.allowed, cand_key(m.epoch, type, line, pf_id));
+  if (*slot == 0) m.allowed_total++;
+  *slot = 1;
+}
+
+static int src_of(int type, int pf_id) {
+  if (type == REQ_VREAD) return SRC_VREAD;
+  if (type == REQ_PF_L1) return SRC_DIRECT;
+  return ((pf_id >> 11) & 1) ? SRC_DIRECT : SRC_STRIDE;
+}
+
+int mpf_model_match(int min_epoch, int type, int64_t va_line, int pf_id) {
+  for (int epoch = m.epoch; epoch >= min_epoch; epoch--) {
+    uint64_t key = cand_key(epoch, type, (uint64_t)va_line, pf_id);
+    uint64_t *slot = map_find(&m.expected, key);
+    if (slot && m.bucket[*slot - 1].left) {
+      m.bucket[*slot - 1].left--;
+      m.expected_matched[src_of(type, pf_id)]++;
+      return MATCH_EXPECTED;
+    }
+  }
+  for (int epoch = m.epoch; epoch >= min_epoch; epoch--) {
+    if (map_find(&m.allowed, cand_key(epoch, type, (uint64_t)va_line, pf_id))) {
+      m.allowed_matched++;
+      return MATCH_ALLOWED;
+    }
+  }
+  return MATCH_NONE;
+}
+
+// dependence table
+
+static void dt_clear(void) {
+  memset(m.dt, 0, sizeof(m.dt));
+}
+
+static int chain_before(const chain_t *a, const chain_t *b) {
+  if (a->old != b->old) return !a->old;
+  return stamp_age(a->stamp) < stamp_age(b->stamp);
+}
+
+static void dt_merge(int rd, int rs1, int rs2) {
+  chain_t pool[4];
+  int count = 0;
+  int sources[2] = {rs1, rs2};
+  for (int s = 0; s < 2; s++) {
+    if (sources[s] <= 0) continue;
+    for (int c = 0; c < 2; c++) {
+      chain_t ch = m.dt[sources[s]][c];
+      if (!ch.valid) continue;
+      int dup = 0;
+      for (int i = 0; i < count; i++)
+        if (pool[i].hash == ch.hash && pool[i].stamp == ch.stamp) dup = 1;
+      if (!dup) pool[count++] = ch;
+    }
+  }
+  for (int i = 1; i < count; i++)
+    for (int j = i; j > 0 && chain_before(&pool[j], &pool[j - 1]); j--) {
+      chain_t t = pool[j];
+      pool[j] = pool[j - 1];
+      pool[j - 1] = t;
+    }
+  memset(m.dt[rd], 0, sizeof(m.dt[rd]));
+  for (int i = 0; i < count && i < 2; i++) m.dt[rd][i] = pool[i];
+  m.written[rd] = 1;
+}
+
+// stride table and its training cache
+
+typedef struct {
+  int conf;
+  int sure;
+  int64_t stride;
+  int set;
+  int way;
+} verdict_t;
+
+static int cache_lookup(uint16_t hash, uint64_t *installed) {
+  for (int i = 0; i < 16; i++)
+    if (m.cache[i].valid && m.cache[i].hash == hash) {
+      m.cache[i].used = ++m.use_count;
+      *installed = m.cache[i].installed;
+      return 1;
+    }
+  int victim = -1;
+  for (int i = 0; i < 16 && victim < 0; i++)
+    if (!m.cache[i].valid) victim = i;
+  if (victim < 0) {
+    victim = 0;
+    for (int i = 1; i < 16; i++)
+      if (m.cache[i].used < m.cache[victim].used) victim = i;
+    m.stride_exact = 0;
+  }
+  m.cache[victim].valid = 1;
+  m.cache[victim].hash = hash;
+  m.cache[victim].used = ++m.use_count;
+  m.cache[victim].installed = m.cycle;
+  return 0;
+}
+
+static void stride_candidate(verdict_t *v, const record_t *r, stride_entry_t *e, int expected) {
+  int pf_id = v->set << 2 | v->way;
+  for (int d = 1; d <= 16; d++) {
+    i128 target = (i128)(int64_t)r->va + (i128)d * v->stride;
+    if (fits64(target)) allow_cand(REQ_PF_L2, (uint64_t)target, pf_id);
+  }
+  i128 target = (i128)(int64_t)r->va + (i128)m.d * v->stride;
+  uint64_t line = (uint64_t)target >> 6;
+  int fresh = !(e->has_line && e->line_epoch == m.epoch && e->line == line);
+  int known = e->has_line && e->line_epoch == m.epoch;
+  if (fresh && expected && known && m.strict_stride) expect_cand(SRC_STRIDE, REQ_PF_L2, (uint64_t)target, pf_id);
+  else m.optional++;
+  e->has_line = 1;
+  e->line_epoch = m.epoch;
+  e->line = line;
+}
+
+static verdict_t stride_step(const record_t *r) {
+  verdict_t v = {0};
+  int set = r->hash & 63;
+  uint16_t tag = r->hash >> 6;
+  stride_entry_t *row = m.stride[set];
+  int way = -1;
+  for (int w = 0; w < 4; w++)
+    if (row[w].valid && row[w].tag == tag) way = w;
+
+  uint64_t installed = 0;
+  int cached = cache_lookup(r->hash, &installed);
+  v.set = set;
+  v.sure = m.stride_exact && (!cached || m.cycle >= installed + UNSURE_CYCLES);
+
+  if (way < 0) {
+    for (int w = 0; w < 4 && way < 0; w++)
+      if (!row[w].valid) way = w;
+    if (way < 0) {
+      way = 0;
+      for (int w = 1; w < 4; w++)
+        if (row[w].lru < row[way].lru) way = w;
+      m.stride_exact = 0;
+      v.sure = 0;
+    }
+    memset(&row[way], 0, sizeof(row[way]));
+    row[way].valid = 1;
+    row[way].tag = tag;
+    row[way].last = r->va & M48;
+    row[way].lru = ++m.use_count;
+    v.way = way;
+    return v;
+  }
+
+  stride_entry_t *e = &row[way];
+  e->lru = ++m.use_count;
+  v.way = way;
+  int64_t diff = (int64_t)(((r->va & M48) - e->last) << 16) >> 16;
+  int in_range = diff >= -(1ll << 23) && diff < (1ll << 23);
+  int match = in_range && diff == e->stride;
+  int conf = cached && e->q >= 2 && match && e->stride != 0;
+  if (match) {
+    if (e->q < 3) e->q++;
+  } else {
+    if (e->q != 3) e->stride = in_range ? diff : (diff < 0 ? -(1ll << 23) : (1ll << 23) - 1);
+    if (e->q > 0) e->q--;
+  }
+  e->last = r->va & M48;
+  v.conf = conf;
+  v.stride = match ? diff : 0;
+
+  if (conf) {
+    int flag_steady = m.cycle >= e->ra_changed + UNSURE_CYCLES && m.cycle >= m.last_switch + UNSURE_CYCLES;
+    if (!e->ra_flag || !flag_steady) stride_candidate(&v, r, e, v.sure && flag_steady && !e->ra_flag);
+  }
+  return v;
+}
+
+static void stride_notice(const record_t *r, const verdict_t *v, int on, int sure) {
+  stride_entry_t *e = &m.stride[v->set][v->way];
+  if (!e->valid || e->tag != (r->hash >> 6)) return;
+  if (e->ra_flag != on || !sure) e->ra_changed = m.cycle;
+  e->ra_flag = on;
+}
+
+// observation buffer
+
+static void ob_remove(int index) {
+  memmove(&m.ob[index], &m.ob[index + 1], (m.ob_count - index - 1) * sizeof(obs_t));
+  m.ob_count--;
+}
+
+static void ob_insert(const obs_t *o) {
+  for (int i = 0; i < m.ob_count; i++)
+    if (m.ob[i].hash == o->hash && m.ob[i].stamp == o->stamp && m.ob[i].consumer == o->consumer) {
+      ob_remove(i);
+      break;
+    }
+  if (m.ob_count == 16) {
+    ob_remove(0);
+    m.counter[CNT_DROP_OB_EXPIRE]++;
+  }
+  m.ob[m.ob_count++] = *o;
+}
+
+// link table
+
+static int best_alpha(const slot_t *s) {
+  int best = 0;
+  for (int i = 1; i < 4; i++)
+    if (s->q[i] > s->q[best]) best = i;
+  return best;
+}
+
+static int slot_for(link_entry_t *e, uint16_t consumer) {
+  for (int i = 0; i < 4; i++)
+    if (e->slot[i].valid && e->slot[i].consumer == consumer) return i;
+  for (int i = 0; i < 4; i++)
+    if (!e->slot[i].valid) return i;
+  int lowest = 0;
+  for (int i = 1; i < 4; i++)
+    if (e->slot[i].q[best_alpha(&e->slot[i])] < e->slot[lowest].q[best_alpha(&e->slot[lowest])]) lowest = i;
+  return lowest;
+}
+
+static int beta_matches(const slot_t *s, int alpha_index, uint64_t va, uint64_t last) {
+  i128 beta = (i128)(int64_t)va - (i128)alpha_of[alpha_index] * (int64_t)last;
+  return fits48(beta) && s->usable[alpha_index] && s->beta[alpha_index] == (int64_t)beta;
+}
+
+static void apply_obs(link_entry_t *e, const obs_t *o) {
+  int index = slot_for(e, o->consumer);
+  slot_t *s = &e->slot[index];
+  int fresh = !(s->valid && s->consumer == o->consumer);
+  int mismatch = 0;
+  int recognized = 0;
+  for (int i = 0; i < 4; i++) {
+    i128 beta = (i128)(int64_t)o->va - (i128)alpha_of[i] * (int64_t)e->last;
+    int in48 = fits48(beta);
+    if (!fresh && beta_matches(s, i, o->va, e->last)) {
+      if (s->q[i] >= 2) recognized = 1;
+      if (s->q[i] < 3) s->q[i]++;
+      continue;
+    }
+    mismatch = 1;
+    s->q[i] = fresh ? 0 : (s->q[i] > 0 ? s->q[i] - 1 : 0);
+    s->beta[i] = in48 ? (int64_t)beta : 0;
+    s->usable[i] = in48;
+  }
+  s->valid = 1;
+  s->consumer = o->consumer;
+  if (recognized) m.counter[CNT_OBS_RECOGNIZED]++;
+  if (!fresh && mismatch && !s->q[0] && !s->q[1] && !s->q[2] && !s->q[3]) m.csel[o->consumer & 0xff] ^= 1;
+}
+
+static void allow_hop_chain(int index, const link_entry_t *e, const int *pred, int self, uint64_t start, int funct3) {
+  const slot_t *s = &e->slot[self];
+  int alpha = alpha_of[best_alpha(s)];
+  int64_t beta = s->beta[best_alpha(s)];
+  uint64_t seen[HOP_CHAIN_MAX];
+  uint64_t va = start;
+  for (int hop = 0; hop < HOP_CHAIN_MAX; hop++) {
+    for (int i = 0; i < hop; i++)
+      if (seen[i] == va >> 6) return;
+    seen[hop] = va >> 6;
+    allow_cand(REQ_VREAD, va, 0);
+    uint64_t value;
+    if (!env_load_value(m.asid, va, funct3, &value)) return;
+    for (int k = 0; k < 4; k++) {
+      if (!pred[k] || k == self) continue;
+      const slot_t *o = &e->slot[k];
+      i128 target = (i128)alpha_of[best_alpha(o)] * (int64_t)value + o->beta[best_alpha(o)];
+      if (fits64(target)) allow_cand(REQ_PF_L2, (uint64_t)target, 1 << 11 | index << 2 | k);
+    }
+    i128 next = (i128)alpha * (int64_t)value + beta;
+    if (!fits64(next)) return;
+    va = (uint64_t)next;
+  }
+}
+
+static void allow_runahead(int index, const link_entry_t *e, const int *pred, const record_t *r, int64_t stride) {
+  for (int k = 1; k <= K_RANGE; k++) {
+    i128 ahead = (i128)(int64_t)r->va + (i128)k * stride;
+    if (!fits64(ahead)) continue;
+    allow_cand(REQ_VREAD, (uint64_t)ahead, 0);
+    uint64_t value;
+    if (!env_load_value(m.asid, (uint64_t)ahead, r->funct3, &value)) continue;
+    for (int j = 0; j < 4; j++) {
+      if (!pred[j]) continue;
+      const slot_t *s = &e->slot[j];
+      i128 target = (i128)alpha_of[best_alpha(s)] * (int64_t)value + s->beta[best_alpha(s)];
+      if (fits64(target)) allow_cand(REQ_PF_L2, (uint64_t)target, 1 << 11 | index << 2 | j);
+    }
+  }
+}
+
+static void link_op(const record_t *r, const verdict_t *v) {
+  int index = r->hash & 511;
+  uint16_t tag = r->hash >> 9;
+  link_entry_t *e = &m.link[index];
+  int self_obs = r->obs.valid && r->obs.hash == r->hash;
+  int pending = self_obs;
+  for (int i = 0; i < m.ob_count && !pending; i++)
+    if (m.ob[i].hash == r->hash) pending = 1;
+  if (!e->valid && !pending) return;
+
+  if (!e->valid || e->tag != tag) {
+    if (!pending) return;
+    if (e->valid && e->hyst) {
+      e->hyst = 0;
+      return;
+    }
+    memset(e, 0, sizeof(*e));
+    e->valid = 1;
+    e->tag = tag;
+    e->last = r->value;
+    e->stamp = r->stamp;
+    m.counter[CNT_LINKS_ALLOCATED]++;
+    return;
+  }
+
+  // observations of the instance in the entry
+  obs_t applied[17];
+  int applied_count = 0;
+  for (int i = 0; i < m.ob_count;) {
+    if (m.ob[i].hash != r->hash) {
+      i++;
+    } else if (m.ob[i].stamp == e->stamp) {
+      applied[applied_count++] = m.ob[i];
+      ob_remove(i);
+    } else if (younger(e->stamp, m.ob[i].stamp)) {
+      m.counter[CNT_DROP_OB_PURGE]++;
+      ob_remove(i);
+    } else {
+      i++;
+    }
+  }
+  if (self_obs) {
+    if (r->obs.stamp == e->stamp) applied[applied_count++] = r->obs;
+    else m.counter[CNT_DROP_OB_PURGE]++;
+  }
+
+  // predictions from the entry as read
+  int pred[4] = {0};
+  int any_pred = 0;
+  int self = -1;
+  for (int k = 0; k < 4; k++) {
+    const slot_t *s = &e->slot[k];
+    if (!s->valid) continue;
+    int best = best_alpha(s);
+    if (s->q[best] < 2 || !s->usable[best]) continue;
+    int ok = 1;
+    for (int i = 0; i < applied_count; i++)
+      if (applied[i].consumer == s->consumer && !beta_matches(s, best, applied[i].va, e->last)) ok = 0;
+    pred[k] = ok;
+    any_pred |= ok;
+    if (ok && s->consumer == r->hash && self < 0) self = k;
+  }
+
+  int runahead_en = (m.ctrl >> 3) & 1;
+  int hop_en = (m.ctrl >> 4) & 1;
+  int l1_en = (m.ctrl >> 5) & 1;
+  int runahead = runahead_en && v->conf && any_pred;
+  int hop = hop_en && self >= 0 && (!v->conf || !v->sure);
+  if (runahead) {
+    m.counter[CNT_RUNAHEAD]++;
+    if (v->sure) m.runahead_sure++;
+    allow_runahead(index, e, pred, r, v->stride);
+    m.optional += 5;
+  }
+  if (hop) {
+    m.hop_seen[index] = m.epoch + 1;
+    const slot_t *s = &e->slot[self];
+    i128 start = (i128)alpha_of[best_alpha(s)] * (int64_t)r->value + s->beta[best_alpha(s)];
+    if (fits64(start)) allow_hop_chain(index, e, pred, self, (uint64_t)start, r->funct3);
+    m.optional += 4 * 16;
+  }
+  if (v->conf) stride_notice(r, v, runahead, v->sure);
+
+  // direct candidates, one per line
+  uint64_t self_line = 0;
+  if (self >= 0) {
+    const slot_t *s = &e->slot[self];
+    self_line = (uint64_t)((i128)alpha_of[best_alpha(s)] * (int64_t)r->value + s->beta[best_alpha(s)]) >> 6;
+  }
+  uint64_t lines[4];
+  int line_count = 0;
+  for (int k = 0; k < 4; k++) {
+    if (!pred[k]) continue;
+    const slot_t *s = &e->slot[k];
+    i128 target = (i128)alpha_of[best_alpha(s)] * (int64_t)r->value + s->beta[best_alpha(s)];
+    uint64_t line = (uint64_t)target >> 6;
+    int dup = 0;
+    for (int i = 0; i < line_count; i++)
+      if (lines[i] == line) dup = 1;
+    if (dup) continue;
+    lines[line_count++] = line;
+    int type = l1_en ? REQ_PF_L1 : REQ_PF_L2;
+    int pf_id = 1 << 11 | index << 2 | k;
+    int hop_line = m.hop_seen[index] == m.epoch + 1 && self >= 0 && line == self_line;
+    if (runahead || hop_line || !fits64(target)) {
+      if (fits64(target)) allow_cand(type, (uint64_t)target, pf_id);
+      else expect_cand(SRC_DIRECT, type, (uint64_t)target, pf_id);
+      if (fits64(target)) m.optional++;
+    } else {
+      expect_cand(SRC_DIRECT, type, (uint64_t)target, pf_id);
+    }
+  }
+
+  // training
+  for (int i = 0; i < applied_count; i++) apply_obs(e, &applied[i]);
+  e->hyst = 0;
+  for (int k = 0; k < 4; k++)
+    if (e->slot[k].valid && e->slot[k].q[best_alpha(&e->slot[k])] >= 2) e->hyst = 1;
+  e->last = r->value;
+  e->stamp = r->stamp;
+}
+
+// retire interface
+
+void mpf_model_reset(void) {
+  map_clear(&m.expected);
+  map_clear(&m.allowed);
+  free(m.bucket);
+  int epoch = m.epoch;
+  memset(&m, 0, sizeof(m));
+  m.epoch = epoch + 1;
+  m.ctrl = 0x3f;
+  m.d = 4;
+  m.strict_stride = 1;
+  m.stride_exact = 1;
+  unl_reset();
+}
+
+void mpf_model_config(int ctrl, int d, int strict_stride) {
+  m.ctrl = ctrl;
+  m.d = d < 1 ? 1 : (d > 16 ? 16 : d);
+  m.strict_stride = strict_stride;
+}
+
+void mpf_model_context(int asid, int xlat_en) {
+  m.asid = asid;
+  m.xlat_en = xlat_en;
+}
+
+int mpf_model_epoch(void) { return m.epoch; }
+
+void mpf_model_group(int64_t cycle, int ctx_switch) {
+  m.cycle = (uint64_t)cycle;
+  if (ctx_switch) {
+    m.epoch++;
+    m.last_switch = m.cycle;
+    dt_clear();
+    m.ob_count = 0;
+    unl_switch();
+  }
+  m.rec_count = 0;
+  m.lane_loads = 0;
+  m.group_stamp = m.stamp;
+  memset(m.written, 0, sizeof(m.written));
+}
+
+void mpf_model_lane(int64_t pc, int insn, int priv, int64_t va, int64_t value) {
+  decoded_t d = decode_insn((uint32_t)insn);
+  uint16_t hash = pc_hash((uint64_t)pc);
+  int user = priv == 0;
+  int load = d.cls == INSN_LOAD_INT || d.cls == INSN_LOAD_FP;
+
+  unl_lane((uint64_t)pc, (uint32_t)insn, priv, (uint64_t)va, (uint64_t)value);
+
+  record_t *made = NULL;
+  if (load && user) {
+    m.counter[CNT_LOADS]++;
+    if (m.rec_count < 2) {
+      record_t *r = &m.rec[m.rec_count++];
+      made = r;
+      memset(r, 0, sizeof(*r));
+      r->hash = hash;
+      r->va = (uint64_t)va;
+      r->value = (uint64_t)value;
+      r->funct3 = d.funct3;
+      r->is_int = d.cls == INSN_LOAD_INT;
+      r->stamp = m.stamp;
+      if (d.rs1) {
+        int sel = m.csel[hash & 0xff];
+        chain_t *ch = &m.dt[d.rs1][sel];
+        if (!ch->valid) ch = &m.dt[d.rs1][sel ^ 1];
+        if (ch->valid) {
+          r->obs.valid = 1;
+          r->obs.hash = ch->hash;
+          r->obs.stamp = ch->stamp;
+          r->obs.consumer = hash;
+          r->obs.va = (uint64_t)va;
+        }
+      }
+      m.counter[CNT_RECORDS]++;
+    } else {
+      m.counter[CNT_DROP_RECORD]++;
+    }
+  }
+
+  if (d.rd == 0) return;
+  switch (d.cls) {
+    case INSN_LOAD_INT:
+      memset(m.dt[d.rd], 0, sizeof(m.dt[d.rd]));
+      m.written[d.rd] = 1;
+      if (user) {
+        m.stamp = (m.stamp + 1) & 1023;
+        m.dt[d.rd][0].valid = 1;
+        m.dt[d.rd][0].hash = hash;
+        m.dt[d.rd][0].stamp = m.stamp;
+        if (made) made->stamp = m.stamp;
+      }
+      break;
+    case INSN_ALU1:
+      dt_merge(d.rd, d.rs1, 0);
+      break;
+    case INSN_ALU2:
+      dt_merge(d.rd, d.rs1, d.rs2);
+      break;
+    case INSN_NLD:
+      memset(m.dt[d.rd], 0, sizeof(m.dt[d.rd]));
+      m.written[d.rd] = 1;
+      break;
+    default:
+      break;
+  }
+}
+
+void mpf_model_group_end(void) {
+  // old chains
+  int quarter = (m.stamp >> 8) & 3;
+  if (quarter != ((m.group_stamp >> 8) & 3)) {
+    for (int r = 1; r < 32; r++) {
+      if (m.written[r]) continue;
+      for (int c = 0; c < 2; c++)
+        if (m.dt[r][c].valid && ((m.dt[r][c].stamp >> 8) & 3) == ((quarter + 2) & 3)) m.dt[r][c].old = 1;
+    }
+  }
+
+  for (int i = 0; i < m.rec_count; i++)
+    if (m.rec[i].obs.valid && m.rec[i].obs.hash != m.rec[i].hash) ob_insert(&m.rec[i].obs);
+  for (int i = 0; i < m.rec_count; i++) {
+    verdict_t v = stride_step(&m.rec[i]);
+    if (m.rec[i].is_int) link_op(&m.rec[i], &v);
+  }
+}
+
+// results
+
+int64_t mpf_model_counter(int index) {
+  if (index < 0 || index >= NUM_CNT) return 0;
+  return (int64_t)m.counter[index];
+}
+
+enum {
+  STAT_EXPECTED = 0,
+  STAT_MATCHED = 4,
+  STAT_ALLOWED = 8,
+  STAT_ALLOWED_MATCHED,
+  STAT_STRIDE_EXACT,
+  STAT_RUNAHEAD_SURE,
+  STAT_L_SET,
+  STAT_UNL_CONSUMERS,
+  STAT_OPTIONAL,
+};
+
+int64_t mpf_model_stat(int which) {
+  if (which >= STAT_EXPECTED && which < STAT_EXPECTED + NUM_SRC) return (int64_t)m.expected_total[which];
+  if (which >= STAT_MATCHED && which < STAT_MATCHED + NUM_SRC) return (int64_t)m.expected_matched[which - STAT_MATCHED];
+  switch (which) {
+    case STAT_ALLOWED:
+      return (int64_t)m.allowed_total;
+    case STAT_ALLOWED_MATCHED:
+      return (int64_t)m.allowed_matched;
+    case STAT_STRIDE_EXACT:
+      return m.stride_exact;
+    case STAT_RUNAHEAD_SURE:
+      return (int64_t)m.runahead_sure;
+    case STAT_L_SET:
+      return (int64_t)unl_l_count();
+    case STAT_UNL_CONSUMERS:
+      return (int64_t)unl_consumers();
+    case STAT_OPTIONAL:
+      return (int64_t)m.optional;
+    default:
+      return 0;
+  }
+}
+
+void mpf_model_dump_missing(int limit) {
+  static const char *src_name[NUM_SRC] = {"vread", "chase", "direct", "stride"};
+  for (uint64_t i = 0; i < m.bucket_count && limit > 0; i++) {
+    bucket_t *b = &m.bucket[i];
+    if (!b->left) continue;
+    printf("  missing %s type %d va_line 0x%llx pf_id 0x%03x epoch %d from cycle %llu (x%llu)\n", src_name[b->src], b->type,
+           (unsigned long long)b->line, b->pf_id, b->epoch, (unsigned long long)b->cycle, (unsigned long long)b->left);
+    limit--;
+  }
+}

@@ -1,0 +1,108 @@
+#ifndef MPF_MODEL_H
+#define MPF_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+typedef __int128 i128;
+
+// page flags, shared with the testbench
+#define PAGE_R 0x01
+#define PAGE_X 0x02
+#define PAGE_U 0x04
+#define PAGE_C 0x08
+#define PAGE_FAULT 0x10
+
+#define REQ_PF_L2 0
+#define REQ_PF_L1 1
+#define REQ_VREAD 2
+
+#define MATCH_NONE 0
+#define MATCH_EXPECTED 1
+#define MATCH_ALLOWED 2
+
+// counter indices, as in rtl/mpf_defs.vh
+#define CNT_DROP_RECORD 0
+#define CNT_DROP_OB_EXPIRE 1
+#define CNT_DROP_OB_PURGE 2
+#define CNT_LOADS 33
+#define CNT_RECORDS 34
+#define CNT_OBS_RECOGNIZED 35
+#define CNT_LINKS_ALLOCATED 36
+#define CNT_RUNAHEAD 37
+#define NUM_CNT 40
+
+// open-addressed map from a non-zero 64-bit key to a 64-bit value
+typedef struct {
+  uint64_t *keys;
+  uint64_t *values;
+  uint64_t size;
+  uint64_t used;
+} map_t;
+
+void map_clear(map_t *map);
+uint64_t *map_find(map_t *map, uint64_t key);
+uint64_t *map_insert(map_t *map, uint64_t key);
+uint64_t mix64(uint64_t x);
+
+// instruction classes
+enum {
+  INSN_OTHER,
+  INSN_LOAD_INT,
+  INSN_LOAD_FP,
+  INSN_ALU1,
+  INSN_ALU2,
+  INSN_NLD,
+};
+
+typedef struct {
+  int cls;
+  int rd;
+  int rs1;
+  int rs2;
+  int funct3;
+} decoded_t;
+
+decoded_t decode_insn(uint32_t insn);
+uint16_t pc_hash(uint64_t pc);
+
+// environment
+int env_translate(int asid, uint64_t va, uint64_t *pa, int *flags);
+uint64_t env_read64(uint64_t pa);
+int env_load_value(int asid, uint64_t va, int funct3, uint64_t *value);
+
+// unlimited model, driven alongside the sized one
+void unl_reset(void);
+void unl_switch(void);
+void unl_lane(uint64_t pc, uint32_t insn, int priv, uint64_t va, uint64_t value);
+uint64_t unl_l_count(void);
+uint64_t unl_consumers(void);
+
+// functions called from the testbench
+void mpf_env_clear(int seed);
+void mpf_env_map(int asid, int64_t vpn, int64_t ppn, int flags);
+int mpf_env_walk(int asid, int64_t vpn, int64_t *ppn, int *flags);
+int mpf_env_reverse(int asid, int64_t ppn, int64_t *vpn, int *flags);
+int64_t mpf_env_read64(int64_t pa);
+void mpf_env_write64(int64_t pa, int64_t data);
+int mpf_env_write_va(int asid, int64_t va, int64_t data);
+void mpf_model_reset(void);
+void mpf_model_config(int ctrl, int d, int strict_stride);
+void mpf_model_context(int asid, int xlat_en);
+int mpf_model_epoch(void);
+void mpf_model_group(int64_t cycle, int ctx_switch);
+void mpf_model_lane(int64_t pc, int insn, int priv, int64_t va, int64_t value);
+void mpf_model_group_end(void);
+int mpf_model_match(int min_epoch, int type, int64_t va_line, int pf_id);
+int64_t mpf_model_counter(int index);
+int64_t mpf_model_stat(int which);
+void mpf_model_dump_missing(int limit);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,57 @@
+BUILD ?= build
+NPROC ?= $(shell nproc)
+
+TB_DIR := $(BUILD)/tb
+TB_BIN := $(TB_DIR)/Vtb_top
+TB_SV := dv/tb/tb_pkg.sv dv/tb/tb_top.sv
+TB_SVH := $(wildcard dv/tb/*.svh)
+TB_C := dv/model/mpf_env.c dv/model/mpf_model.c dv/model/mpf_unlimited.c
+TB_SVA ?= $(wildcard rtl/sva/*.sv)
+TB_RTL := $(shell grep -v '^+' rtl/mpf_sim.f) rtl/mpf_defs.vh
+TB_SEED ?= 7
+TB_TRACES := $(BUILD)/traces
+
+TOP_DIRECTED := same_cycle_raw four_lane_chain beta_wrap page_cross noncanon_null dropped_producer \
+	one_pc_loop one_bank_loop switch_traffic reset_traffic first_cycle priv_perm backpressure \
+	switch_inflight chase_timeout list_walk list_cyclic list_null noise latency apb_regs
+TOP_KERNELS := kernel_spmv kernel_list kernel_tree kernel_hash kernel_isort kernel_stride
+TOP_SYNTHETIC := trace_rand_values trace_null_lists trace_cyclic_lists trace_noncanonical \
+	trace_index_wrap trace_supervisor
+TOP_TESTS := $(TOP_DIRECTED) $(TOP_KERNELS) $(TOP_SYNTHETIC)
+
+TB_VFLAGS := --binary --timing --assert -j $(NPROC) --x-initial unique --x-assign unique \
+	--timescale 1ns/1ps --output-split 8000 --output-split-cfuncs 1000 -Wno-fatal -Wno-lint -Wno-style --top-module tb_top -Mdir $(TB_DIR) -o Vtb_top \
+	-Irtl -Idv/tb -CFLAGS "-I$(abspath dv/model)"
+
+.PHONY: test-top tb-build $(TOP_TESTS:%=test-top-%)
+
+tb-build: $(TB_BIN)
+
+$(TB_BIN): $(TB_SV) $(TB_SVH) $(TB_C) $(TB_RTL) $(TB_SVA) rtl/mpf_sim.f dv/tb.mk
+	@mkdir -p $(TB_DIR)
+	verilator $(TB_VFLAGS) -f rtl/mpf_sim.f $(TB_SVA) $(TB_SV) $(abspath $(TB_C)) >$(TB_DIR)/build.log 2>&1 \
+		|| { tail -n 40 $(TB_DIR)/build.log; exit 1; }
+
+# one test: PASS only with its PASS line and a zero exit status
+define tb_run
+$(TB_BIN) +TEST=$(1) +SEED=$(TB_SEED) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
+	$(if $(filter trace_% kernel_%,$(1)),+TRACE=$(TB_TRACES)/$(patsubst kernel_%,%,$(patsubst trace_%,%,$(1))).trace) \
+	>$(TB_DIR)/$(1).log 2>&1 && grep -qx "PASS $(1)" $(TB_DIR)/$(1).log \
+	&& echo "PASS $(1)" || { echo "FAIL $(1)"; grep -E "^(ERROR|%Error|MEASURE)" $(TB_DIR)/$(1).log | head -n 8; false; }
+endef
+
+$(TOP_TESTS:%=test-top-%): test-top-%: $(TB_BIN)
+	@$(call tb_run,$*)
+
+# kernel and synthetic traces come from the trace targets; a missing trace fails its test
+test-top: $(TB_BIN)
+	@$(MAKE) --no-print-directory traces >$(TB_DIR)/traces.log 2>&1 || echo "traces: not built, see $(TB_DIR)/traces.log"
+	@rm -f $(TB_DIR)/results.txt
+	@printf '%s\n' $(TOP_TESTS) | xargs -P $(NPROC) -I{} $(MAKE) --no-print-directory -s test-top-{} \
+		>>$(TB_DIR)/results.txt 2>&1 || true
+	@grep -E '^(PASS|FAIL) ' $(TB_DIR)/results.txt | sort -k2 >$(TB_DIR)/summary.txt
+	@cat $(TB_DIR)/summary.txt
+	@grep -h '^MEASURE' $(TOP_TESTS:%=$(TB_DIR)/%.log) 2>/dev/null || true
+	@pass=$$(grep -c '^PASS ' $(TB_DIR)/summary.txt); \
+		fail=$$(( $(words $(TOP_TESTS)) - pass )); \
+		echo "$$pass passed, $$fail failed"; test $$fail -eq 0
