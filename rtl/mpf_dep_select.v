@@ -1,0 +1,123 @@
+`include "mpf_defs.vh"
+
+module mpf_dep_select #(
+    parameter integer CHAIN_W = 2 + `MPF_HASH_W + `MPF_STAMP_W,
+    parameter integer ITEMS   = 5 * `MPF_LANES - 1
+) (
+    input  wire [     ITEMS*CHAIN_W-1:0] item,
+    input  wire [  `MPF_LANES*ITEMS-1:0] member,
+    output wire [`MPF_LANES*CHAIN_W-1:0] youngest,
+    output wire [`MPF_LANES*CHAIN_W-1:0] second
+);
+
+  localparam integer TABLE_ITEMS = 4 * `MPF_LANES;
+  localparam integer HASH_LSB = `MPF_STAMP_W;
+  localparam integer OLD_BIT = CHAIN_W - 2;
+  localparam integer VALID_BIT = CHAIN_W - 1;
+
+  // beats[x*ITEMS+y]: item x ranks above item y
+  wire [ITEMS*ITEMS-1:0] beats;
+  wire [ITEMS*ITEMS-1:0] same;
+
+  genvar a;
+  genvar b;
+  genvar lane;
+
+  // pairwise order
+  generate
+    for (a = 0; a < ITEMS; a = a + 1) begin : g_row
+      assign beats[a*ITEMS+a] = 1'b0;
+      assign same[a*ITEMS+a]  = 1'b1;
+      for (b = a + 1; b < ITEMS; b = b + 1) begin : g_col
+        if (b < TABLE_ITEMS) begin : g_table
+          wire a_beats_b;
+          wire b_beats_a;
+          wire equal;
+
+          mpf_dep_order u_order (
+              .a_hash   (item[a*CHAIN_W+HASH_LSB+:`MPF_HASH_W]),
+              .a_stamp  (item[a*CHAIN_W+:`MPF_STAMP_W]),
+              .a_old    (item[a*CHAIN_W+OLD_BIT]),
+              .b_hash   (item[b*CHAIN_W+HASH_LSB+:`MPF_HASH_W]),
+              .b_stamp  (item[b*CHAIN_W+:`MPF_STAMP_W]),
+              .b_old    (item[b*CHAIN_W+OLD_BIT]),
+              .a_beats_b(a_beats_b),
+              .b_beats_a(b_beats_a),
+              .same     (equal)
+          );
+
+          assign beats[a*ITEMS+b] = a_beats_b;
+          assign beats[b*ITEMS+a] = b_beats_a;
+          assign same[a*ITEMS+b]  = equal;
+          assign same[b*ITEMS+a]  = equal;
+        end else if (a < TABLE_ITEMS) begin : g_new
+          // a new load chain ranks above every chain read from the table
+          wire equal = item[a*CHAIN_W+:HASH_LSB+`MPF_HASH_W] ==
+              item[b*CHAIN_W+:HASH_LSB+`MPF_HASH_W];
+
+          assign beats[a*ITEMS+b] = 1'b0;
+          assign beats[b*ITEMS+a] = 1'b1;
+          assign same[a*ITEMS+b]  = equal;
+          assign same[b*ITEMS+a]  = equal;
+        end else begin : g_loads
+          assign beats[a*ITEMS+b] = 1'b0;
+          assign beats[b*ITEMS+a] = 1'b1;
+          assign same[a*ITEMS+b]  = 1'b0;
+          assign same[b*ITEMS+a]  = 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  // two youngest per lane
+  generate
+    for (lane = 0; lane < `MPF_LANES; lane = lane + 1) begin : g_lane
+      wire    [  ITEMS-1:0] present;
+      reg     [  ITEMS-1:0] pick_youngest;
+      reg     [  ITEMS-1:0] pick_second;
+      reg     [  ITEMS-1:0] above;
+      reg                   above_other;
+      reg                   above_split;
+      reg     [CHAIN_W-1:0] lane_youngest;
+      reg     [CHAIN_W-1:0] lane_second;
+      integer               x;
+      integer               y;
+      integer               m;
+
+      for (a = 0; a < ITEMS; a = a + 1) begin : g_present
+        assign present[a] = member[lane*ITEMS+a] && item[a*CHAIN_W+VALID_BIT];
+      end
+
+      // an item is second when every present item above it is one chain that differs from it
+      always @* begin
+        for (x = 0; x < ITEMS; x = x + 1) begin
+          for (y = 0; y < ITEMS; y = y + 1) begin
+            above[y] = present[y] && beats[y*ITEMS+x];
+          end
+
+          above_other = |(above & ~same[x*ITEMS+:ITEMS]);
+          above_split = 1'b0;
+          for (y = 0; y < ITEMS; y = y + 1) begin
+            above_split = above_split || (above[y] && |(above & ~same[y*ITEMS+:ITEMS]));
+          end
+
+          pick_youngest[x] = present[x] && above == 0;
+          pick_second[x]   = present[x] && above_other && !above_split;
+        end
+      end
+
+      always @* begin
+        lane_youngest = {CHAIN_W{1'b0}};
+        lane_second   = {CHAIN_W{1'b0}};
+        for (m = 0; m < ITEMS; m = m + 1) begin
+          lane_youngest = lane_youngest | ({CHAIN_W{pick_youngest[m]}} & item[m*CHAIN_W+:CHAIN_W]);
+          lane_second   = lane_second | ({CHAIN_W{pick_second[m]}} & item[m*CHAIN_W+:CHAIN_W]);
+        end
+      end
+
+      assign youngest[lane*CHAIN_W+:CHAIN_W] = lane_youngest;
+      assign second[lane*CHAIN_W+:CHAIN_W]   = lane_second;
+    end
+  endgenerate
+
+endmodule
