@@ -1,0 +1,40 @@
+MPF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= mpf_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# sources
+# every rtl/mpf_*.v is read, so unit files not yet in rtl/mpf_syn.f are found,
+# and the models in rtl/asap7 are not, so the macros stay black boxes
+export VERILOG_FILES = $(sort $(wildcard $(MPF_ROOT)/rtl/mpf_*.v))
+export VERILOG_INCLUDE_DIRS = $(MPF_ROOT)/rtl
+export VERILOG_DEFINES = -DMPF_ASAP7
+export SDC_FILE = $(MPF_ROOT)/syn/constraints.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# the platform adder map builds ripple adders from full-adder cells, so it is
+# left empty and abc maps the adders
+export ADDER_MAP_FILE =
+
+# register file macros
+MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2

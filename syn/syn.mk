@@ -1,0 +1,33 @@
+SYN_BUILD = $(abspath $(BUILD))/syn
+SYN_UNITS = dep stride link chase xlat req acc regs
+SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD)
+UNIT_TOP = mpf_$(patsubst mpf_%,%,$(UNIT))
+
+.PHONY: synth synth-unit pnr
+
+# synthesis, then setup timing of the netlist at the slow corner
+define syn_run
+	mkdir -p $(SYN_BUILD)
+	$(SYN_FLOW) DESIGN_NAME=$(1) synth
+	SYN_TOP=$(1) \
+	SYN_NETLIST=$(SYN_BUILD)/results/asap7/$(1)/base/1_2_yosys.v \
+	SYN_SDC=$(CURDIR)/syn/constraints.sdc \
+	SYN_LIBS="$$($(SYN_FLOW) DESIGN_NAME=$(1) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	sta -no_init -no_splash -exit syn/sta.tcl 2>&1 | tee $(SYN_BUILD)/$(1)_timing.txt
+endef
+
+synth:
+	$(call syn_run,mpf_top)
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<$(SYN_UNITS)>"; exit 1; }
+	$(call syn_run,$(UNIT_TOP))
+
+# layout, one unit at a time, with the same config and constraints
+PNR_UNITS ?= $(SYN_UNITS)
+
+pnr:
+	set -e; for unit in $(PNR_UNITS); do \
+	  $(SYN_FLOW) WORK_HOME=$(SYN_BUILD)/pnr DESIGN_NAME=mpf_$$unit finish; \
+	done
