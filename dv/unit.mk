@@ -1,6 +1,12 @@
-UNIT_TESTS :=
+UNIT_TESTS := test-unit-xlat test-unit-regs
 
-.PHONY: test-unit
+.PHONY: test-unit $(UNIT_TESTS)
 
 test-unit:
-	@echo "unit tests: $(UNIT_TESTS)"
+	BUILD=$(BUILD) dv/run_suite.sh $(UNIT_TESTS)
+
+test-unit-xlat:
+	BUILD=$(abspath $(BUILD)) dv/unit/xlat/run.sh
+
+test-unit-regs:
+	$(MAKE) --no-print-directory -C dv/unit/regs BUILD=$(abspath $(BUILD))/regs

@@ -10,7 +10,7 @@ module mpf_top (
     input wire [`MPF_LANES*`MPF_INSN_W-1:0] s_ret_insn,
     input wire [`MPF_LANES*`MPF_PRIV_W-1:0] s_ret_priv,
     input wire [  `MPF_LANES*`MPF_VA_W-1:0] s_ret_va,
-    input wire [ `MPF_LANES*`MPF_XLEN-1:0]  s_ret_value,
+    input wire [  `MPF_LANES*`MPF_XLEN-1:0] s_ret_value,
 
     // context
     input wire [`MPF_ASID_W-1:0] s_ctx_asid,
@@ -70,94 +70,94 @@ module mpf_top (
 );
 
   // control
-  wire                              ctrl_en;
-  wire                              ctrl_stride_en;
-  wire                              ctrl_direct_en;
-  wire                              ctrl_runahead_en;
-  wire                              ctrl_hop_en;
-  wire                              ctrl_l1_en;
-  wire [              `MPF_K_W-1:0] ctrl_k_max;
-  wire [              `MPF_D_W-1:0] ctrl_d;
-  wire [            `MPF_HOP_W-1:0] ctrl_hop_limit;
-  wire [`MPF_ACC_LINK_THRESH_W-1:0] ctrl_link_thresh;
-  wire [     `MPF_ACC_THRESH_W-1:0] ctrl_low_thresh;
-  wire [     `MPF_ACC_THRESH_W-1:0] ctrl_high_thresh;
-  wire [   `MPF_ACC_REENABLE_W-1:0] ctrl_reenable;
-  wire [              `MPF_K_W-1:0] k_limit;
-  wire [              `MPF_D_W-1:0] d_limit;
+  wire                                                   ctrl_en;
+  wire                                                   ctrl_stride_en;
+  wire                                                   ctrl_direct_en;
+  wire                                                   ctrl_runahead_en;
+  wire                                                   ctrl_hop_en;
+  wire                                                   ctrl_l1_en;
+  wire [                                   `MPF_K_W-1:0] ctrl_k_max;
+  wire [                                   `MPF_D_W-1:0] ctrl_d;
+  wire [                                 `MPF_HOP_W-1:0] ctrl_hop_limit;
+  wire [                     `MPF_ACC_LINK_THRESH_W-1:0] ctrl_link_thresh;
+  wire [                          `MPF_ACC_THRESH_W-1:0] ctrl_low_thresh;
+  wire [                          `MPF_ACC_THRESH_W-1:0] ctrl_high_thresh;
+  wire [                        `MPF_ACC_REENABLE_W-1:0] ctrl_reenable;
+  wire [                                   `MPF_K_W-1:0] k_limit;
+  wire [                                   `MPF_D_W-1:0] d_limit;
 
   // context
-  wire                              ctx_switch;
-  wire [            `MPF_GEN_W-1:0] ctx_gen;
-  wire                              xlat_flush;
-  wire [           `MPF_TGEN_W-1:0] xlat_tgen;
+  wire                                                   ctx_switch;
+  wire [                                 `MPF_GEN_W-1:0] ctx_gen;
+  wire                                                   xlat_flush;
+  wire [                                `MPF_TGEN_W-1:0] xlat_tgen;
 
   // records
-  wire [                 `MPF_REC_LANES-1:0] rec_valid;
-  wire [    `MPF_REC_LANES*`MPF_HASH_W-1:0]  rec_hash;
-  wire [      `MPF_REC_LANES*`MPF_VA_W-1:0]  rec_va;
-  wire [      `MPF_REC_LANES*`MPF_XLEN-1:0]  rec_value;
-  wire [  `MPF_REC_LANES*`MPF_FUNCT3_W-1:0]  rec_funct3;
-  wire [                 `MPF_REC_LANES-1:0] rec_int;
-  wire [   `MPF_REC_LANES*`MPF_STAMP_W-1:0]  rec_stamp;
-  wire [     `MPF_REC_LANES*`MPF_GEN_W-1:0]  rec_gen;
-  wire [                 `MPF_REC_LANES-1:0] rec_obs_valid;
-  wire [    `MPF_REC_LANES*`MPF_HASH_W-1:0]  rec_obs_hash;
-  wire [   `MPF_REC_LANES*`MPF_STAMP_W-1:0]  rec_obs_stamp;
+  wire [                             `MPF_REC_LANES-1:0] rec_valid;
+  wire [                 `MPF_REC_LANES*`MPF_HASH_W-1:0] rec_hash;
+  wire [                   `MPF_REC_LANES*`MPF_VA_W-1:0] rec_va;
+  wire [                   `MPF_REC_LANES*`MPF_XLEN-1:0] rec_value;
+  wire [               `MPF_REC_LANES*`MPF_FUNCT3_W-1:0] rec_funct3;
+  wire [                             `MPF_REC_LANES-1:0] rec_int;
+  wire [                `MPF_REC_LANES*`MPF_STAMP_W-1:0] rec_stamp;
+  wire [                  `MPF_REC_LANES*`MPF_GEN_W-1:0] rec_gen;
+  wire [                             `MPF_REC_LANES-1:0] rec_obs_valid;
+  wire [                 `MPF_REC_LANES*`MPF_HASH_W-1:0] rec_obs_hash;
+  wire [                `MPF_REC_LANES*`MPF_STAMP_W-1:0] rec_obs_stamp;
 
   // link to dependence and stride tables
-  wire [                   `MPF_REC_LANES-1:0] csel_flip_valid;
-  wire [`MPF_REC_LANES*`MPF_CSEL_IDX_W-1:0]    csel_flip_index;
-  wire [                   `MPF_REC_LANES-1:0] verdict_valid;
-  wire [                   `MPF_REC_LANES-1:0] verdict_conf;
-  wire [  `MPF_REC_LANES*`MPF_STRIDE_W-1:0]    verdict_stride;
-  wire [                   `MPF_REC_LANES-1:0] ra_valid;
-  wire [    `MPF_REC_LANES*`MPF_HASH_W-1:0]    ra_hash;
-  wire [                   `MPF_REC_LANES-1:0] ra_on;
+  wire [                             `MPF_REC_LANES-1:0] csel_flip_valid;
+  wire [             `MPF_REC_LANES*`MPF_CSEL_IDX_W-1:0] csel_flip_index;
+  wire [                             `MPF_REC_LANES-1:0] verdict_valid;
+  wire [                             `MPF_REC_LANES-1:0] verdict_conf;
+  wire [               `MPF_REC_LANES*`MPF_STRIDE_W-1:0] verdict_stride;
+  wire [                             `MPF_REC_LANES-1:0] ra_valid;
+  wire [                 `MPF_REC_LANES*`MPF_HASH_W-1:0] ra_hash;
+  wire [                             `MPF_REC_LANES-1:0] ra_on;
 
   // candidates
-  wire                                         stride_cand_valid;
-  wire [                      `MPF_VA_W-1:0]   stride_cand_va;
-  wire                                         stride_cand_va_ok;
-  wire [                   `MPF_PF_ID_W-1:0]   stride_cand_pf_id;
-  wire [                     `MPF_GEN_W-1:0]   stride_cand_gen;
-  wire [                 `MPF_REC_LANES-1:0]   direct_valid;
-  wire [   `MPF_REC_LANES*`MPF_VA_W-1:0]       direct_va;
-  wire [                 `MPF_REC_LANES-1:0]   direct_va_ok;
-  wire [`MPF_REC_LANES*`MPF_PF_ID_W-1:0]       direct_pf_id;
-  wire [  `MPF_REC_LANES*`MPF_GEN_W-1:0]       direct_gen;
-  wire                                         chase_cand_valid;
-  wire [                      `MPF_VA_W-1:0]   chase_cand_va;
-  wire                                         chase_cand_va_ok;
-  wire [                   `MPF_PF_ID_W-1:0]   chase_cand_pf_id;
-  wire [                     `MPF_GEN_W-1:0]   chase_cand_gen;
-  wire                                         vread_valid;
-  wire [                      `MPF_VA_W-1:0]   vread_va;
-  wire                                         vread_va_ok;
-  wire [                  `MPF_FUNCT3_W-1:0]   vread_funct3;
-  wire [               `MPF_CHASE_IDX_W-1:0]   vread_owner;
-  wire [               `MPF_CHASE_GEN_W-1:0]   vread_owner_gen;
-  wire [                     `MPF_GEN_W-1:0]   vread_gen;
+  wire                                                   stride_cand_valid;
+  wire [                                  `MPF_VA_W-1:0] stride_cand_va;
+  wire                                                   stride_cand_va_ok;
+  wire [                               `MPF_PF_ID_W-1:0] stride_cand_pf_id;
+  wire [                                 `MPF_GEN_W-1:0] stride_cand_gen;
+  wire [                             `MPF_REC_LANES-1:0] direct_valid;
+  wire [                   `MPF_REC_LANES*`MPF_VA_W-1:0] direct_va;
+  wire [                             `MPF_REC_LANES-1:0] direct_va_ok;
+  wire [                `MPF_REC_LANES*`MPF_PF_ID_W-1:0] direct_pf_id;
+  wire [                  `MPF_REC_LANES*`MPF_GEN_W-1:0] direct_gen;
+  wire                                                   chase_cand_valid;
+  wire [                                  `MPF_VA_W-1:0] chase_cand_va;
+  wire                                                   chase_cand_va_ok;
+  wire [                               `MPF_PF_ID_W-1:0] chase_cand_pf_id;
+  wire [                                 `MPF_GEN_W-1:0] chase_cand_gen;
+  wire                                                   vread_valid;
+  wire [                                  `MPF_VA_W-1:0] vread_va;
+  wire                                                   vread_va_ok;
+  wire [                              `MPF_FUNCT3_W-1:0] vread_funct3;
+  wire [                           `MPF_CHASE_IDX_W-1:0] vread_owner;
+  wire [                           `MPF_CHASE_GEN_W-1:0] vread_owner_gen;
+  wire [                                 `MPF_GEN_W-1:0] vread_gen;
 
   // link to chain tracker
   wire [                             `MPF_REC_LANES-1:0] alloc_valid;
-  wire [          `MPF_REC_LANES*`MPF_ALLOC_KIND_W-1:0]  alloc_kind;
-  wire [            `MPF_REC_LANES*`MPF_LINK_IDX_W-1:0]  alloc_index;
-  wire [                 `MPF_REC_LANES*`MPF_GEN_W-1:0]  alloc_gen;
-  wire [                  `MPF_REC_LANES*`MPF_VA_W-1:0]  alloc_va;
+  wire [           `MPF_REC_LANES*`MPF_ALLOC_KIND_W-1:0] alloc_kind;
+  wire [             `MPF_REC_LANES*`MPF_LINK_IDX_W-1:0] alloc_index;
+  wire [                  `MPF_REC_LANES*`MPF_GEN_W-1:0] alloc_gen;
+  wire [                   `MPF_REC_LANES*`MPF_VA_W-1:0] alloc_va;
   wire [                             `MPF_REC_LANES-1:0] alloc_va_ok;
-  wire [              `MPF_REC_LANES*`MPF_FUNCT3_W-1:0]  alloc_funct3;
+  wire [               `MPF_REC_LANES*`MPF_FUNCT3_W-1:0] alloc_funct3;
   wire [             `MPF_REC_LANES*`MPF_LINK_SLOTS-1:0] alloc_slot_valid;
   wire [             `MPF_REC_LANES*`MPF_LINK_SLOTS-1:0] alloc_slot_self;
   wire [`MPF_REC_LANES*`MPF_LINK_SLOTS*`MPF_ALPHA_W-1:0] alloc_slot_alpha;
   wire [ `MPF_REC_LANES*`MPF_LINK_SLOTS*`MPF_BETA_W-1:0] alloc_slot_beta;
   wire [                             `MPF_REC_LANES-1:0] probe_valid;
-  wire [            `MPF_REC_LANES*`MPF_LINK_IDX_W-1:0]  probe_index;
-  wire [             `MPF_REC_LANES*`MPF_VA_LINE_W-1:0]  probe_line;
-  wire [                 `MPF_REC_LANES*`MPF_GEN_W-1:0]  probe_gen;
+  wire [             `MPF_REC_LANES*`MPF_LINK_IDX_W-1:0] probe_index;
+  wire [              `MPF_REC_LANES*`MPF_VA_LINE_W-1:0] probe_line;
+  wire [                  `MPF_REC_LANES*`MPF_GEN_W-1:0] probe_gen;
   wire [                         `MPF_CHASE_ENTRIES-1:0] hop_valid;
   wire [                         `MPF_CHASE_ENTRIES-1:0] hop_parked;
-  wire [        `MPF_CHASE_ENTRIES*`MPF_LINK_IDX_W-1:0]  hop_index;
+  wire [         `MPF_CHASE_ENTRIES*`MPF_LINK_IDX_W-1:0] hop_index;
   wire                                                   cevt_valid;
   wire [                            `MPF_LINK_IDX_W-1:0] cevt_index;
   wire [                                `MPF_CEVT_W-1:0] cevt_kind;
@@ -202,13 +202,13 @@ module mpf_top (
   wire                                                   dis_disabled;
 
   // event counts
-  wire [                  `MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_dep;
-  wire [                  `MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_stride;
-  wire [                  `MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_link;
-  wire [                  `MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_chase;
-  wire [                  `MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_xlat;
-  wire [                  `MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_req;
-  wire [                  `MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_acc;
+  wire [                `MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_dep;
+  wire [                `MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_stride;
+  wire [                `MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_link;
+  wire [                `MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_chase;
+  wire [                `MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_xlat;
+  wire [                `MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_req;
+  wire [                `MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_acc;
 
   mpf_dep u_dep (
       .clk              (clk),

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Applies each mutant of the table to a copy of the repository and runs its test.
-# Usage: run.sh TABLE [ID ...]. A mutant is killed only when its test builds and then fails.
+# Usage: run.sh TABLE [ID ...]. A mutant is killed only when its RTL builds and its test then fails.
 set -u
 table=$1
 shift
@@ -30,7 +30,7 @@ PY
     echo -e "$id\tline-gone"
     return
   fi
-  if ! make -C "$copy" --no-print-directory "build-$target" >"$copy/build.log" 2>&1; then
+  if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -f rtl/mpf_sim.f --top-module mpf_top) >"$copy/build.log" 2>&1; then
     echo -e "$id\tno-build"
     return
   fi

@@ -1,0 +1,104 @@
+# Mallee-PF
+
+Mallee-PF is a data prefetcher for a four-wide RV64 out-of-order core. It
+sits beside the retire stage, tracks which loads feed the address of later
+loads, and learns two regularities from them: the stride of each load, and
+linear links `a = alpha * v + beta` between the value `v` of a producer load
+and the address `a` of a consumer load ("Modeling load address behaviour
+through recurrences", sections II, III and VII). It runs stride-confident
+producers ahead, chases self-links through lists, and sends prefetches and
+value reads to the L2 through its own micro-TLB and recent-line filter. The
+RTL is Verilog-2005 on one clock, aimed at 400 MHz on ASAP7.
+
+```
+ retire (4 lanes, valid-only)
+   |
+ mpf_dep ---- records (2/cycle) ----+----------------------+
+ dependence table, stamps           |                      |
+   ^ chain-select flips             v                      v
+   +-------------------------- mpf_link <-- verdicts -- mpf_stride
+                               512 x 4 links,   (2 cycles)  256 entries,
+                               2 banks, OB 16               16-entry cache
+                                |   |    ^ events, hop state   |
+                         direct |   | allocations              | stride
+                                |   v    |                     |
+                                |  mpf_chase (32 entries) -----+---+
+                                |   | value reads, chase       |   |
+                                v   v candidates               v   |
+                               mpf_xlat: queues, checks, 16-entry  |
+                               micro-TLB, 2 walks <-> L2 TLB       |
+                                |  translated requests    words, notices
+                                v                                  |
+                               mpf_req: 64-line filter, read table,+
+                               value buffer, output queue <-> L2
+ mpf_acc: per-link and global accuracy, K and D limits, link disable
+ mpf_regs: APB4 control registers and 40 event counters
+```
+
+## Features
+
+- Retire tap of four lanes, never backpressured. Every overload is a counted
+  drop.
+- Dependence table of `x1` to `x31` with two chains per register, same-cycle
+  bypass across lanes, and old-chain marking so 10-bit stamps never alias.
+- Stride table of 256 entries (64 x 4) in a 1R1W RAM behind a 16-entry
+  two-port training cache, with 2-bit confidence and hysteresis.
+- Link table of 512 producers with four consumers each and four betas per
+  consumer (alpha 1, 2, 4, 8), in two banks of 1R1W RAM, with an observation
+  buffer that pairs each consumer address with the producer instance that fed
+  it.
+- Chain tracker of 32 entries for run-ahead (adaptive K, 1 to 16) and
+  self-link hop chases (up to 8 hops), with value reads coalesced by line and
+  a bounded lifetime per entry.
+- Candidate checks for generation, enables, translation, canonical form, null
+  page and line crossing, a 16-entry micro-TLB with fault entries, R, U and
+  cacheable permission, and a 64-line recent-line filter.
+- Context switch and TLB flush handling with context and TLB generations on
+  every item in flight.
+- Accuracy monitor that disables useless links and throttles K and D.
+- APB4 registers, a C register header (`sw/mpf_regs.h`) and counters for
+  every drop reason.
+
+## Layout
+
+| Path | Contents |
+|---|---|
+| `rtl/` | RTL, the defines file, RAM wrappers, bound checkers (`rtl/sva/`) and the file lists `mpf_sim.f`, `mpf_syn.f`, `mpf_sva.f` |
+| `dv/` | Reference model (`dv/model/`), top-level testbench (`dv/tb/`), unit testbenches (`dv/unit/`), kernels and trace scripts, mutants |
+| `doc/` | Specification (`interface.rst`, `registers.rst`), unit documents, verification, synthesis, design review and known issues |
+| `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
+| `sw/` | Register header |
+
+## Use
+
+The test command, which CI runs after installing its packages with
+`.ci/run`, is:
+
+```
+make lint elab test
+```
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the simulation, ASAP7 and checker builds, and a Verible format check |
+| `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make test` | Unit tests and top-level tests, closing with `N passed, N failed` |
+| `make traces` | Builds the kernels and synthetic retire traces into `build/traces/` |
+| `make synth` | Synthesis and slow-corner timing on ASAP7 (outside CI) |
+| `make mutants` | Deliberate one-line RTL faults run against their tests |
+
+The kernels are built with `gcc-riscv64-unknown-elf`. Spike is not packaged
+on the build machines, so the nearest served package, qemu-user's
+`qemu-riscv64`, runs them, and its per-instruction log is converted to the
+retire trace (`doc/traces.rst`).
+
+## Results
+
+Only measured figures are listed, each with the make target that measured it.
+
+| Target | Requirement | Measured | Make target |
+|---|---|---|---|
+| Retire stalls | zero, ever | zero by construction (the retire tap has no ready) | structural |
+
+Known issues, missed targets and features not yet built are in
+`doc/known_issues.rst`.
