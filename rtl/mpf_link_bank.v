@@ -307,20 +307,45 @@ module mpf_link_bank #(
   assign ob_remove = (s2_op && s2_hit) ? ob_cand : {(N + 1) {1'b0}};
 
   // beta_i for each observation and alpha, at full width
-  reg [S*A*BW-1:0] beta_i;
-  reg [S*A-1:0] beta_ok;
-  reg [SUM_W-1:0] diff;
-  reg [SUM_W-1:0] scaled;
+  reg  [S*A*SUM_W-1:0] sub_a;
+  reg  [S*A*SUM_W-1:0] sub_b;
+  wire [S*A*SUM_W-1:0] diff;
+  reg  [   S*A*BW-1:0] beta_i;
+  reg  [      S*A-1:0] beta_ok;
+  reg  [    SUM_W-1:0] high;
 
   always @(*) begin
     for (c = 0; c < S; c = c + 1) begin
       for (a = 0; a < A; a = a + 1) begin
-        scaled = {{(SUM_W - XW) {s2_last_value[XW-1]}}, s2_last_value} << a;
-        diff = {{(SUM_W - VW) {obs_va[c*VW+VW-1]}}, obs_va[c*VW+:VW]} - scaled;
-        beta_i[(c*A+a)*BW+:BW] = diff[BW-1:0];
-        beta_ok[c*A+a] = ((diff[SUM_W-1:BW-1] == {(SUM_W - BW + 1) {1'b0}}) ||
-            (diff[SUM_W-1:BW-1] == {(SUM_W - BW + 1) {1'b1}})) && diff[BW-1:0] != UNUSABLE;
+        sub_a[(c*A+a)*SUM_W+:SUM_W] = {{(SUM_W - VW) {obs_va[c*VW+VW-1]}}, obs_va[c*VW+:VW]};
+        sub_b[(c*A+a)*SUM_W+:SUM_W] = ~({{(SUM_W - XW) {s2_last_value[XW-1]}}, s2_last_value} << a);
       end
+    end
+  end
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < S * A; gi = gi + 1) begin : g_sub
+      mpf_link_add #(
+          .WIDTH(SUM_W),
+          .BLOCK(SUM_W / 4)
+      ) u_sub (
+          .a  (sub_a[gi*SUM_W+:SUM_W]),
+          .b  (sub_b[gi*SUM_W+:SUM_W]),
+          .cin(1'b1),
+          .sum(diff[gi*SUM_W+:SUM_W])
+      );
+    end
+  endgenerate
+
+  // a beta_i of -2^47 is kept out because that value marks an unusable beta
+  always @(*) begin
+    high = {SUM_W{1'b0}};
+    for (i = 0; i < S * A; i = i + 1) begin
+      high = diff[i*SUM_W+:SUM_W];
+      beta_i[i*BW+:BW] = high[BW-1:0];
+      beta_ok[i] = ((high[SUM_W-1:BW-1] == {(SUM_W - BW + 1) {1'b0}}) ||
+          (high[SUM_W-1:BW-1] == {(SUM_W - BW + 1) {1'b1}})) && high[BW-1:0] != UNUSABLE;
     end
   end
 
@@ -544,24 +569,28 @@ module mpf_link_bank #(
   wire hop = hop_try && !s3_hop_active_reg;
   wire grant = hop_try && s3_hop_active_reg && s3_hop_parked_reg;
 
-  // k * stride by shift and add, then the record address
+  // k * stride by shift and add; the record address is added one cycle later
+  localparam integer KS_W = `MPF_STRIDE_W + KW;
   wire [KW-1:0] k_use = (s3_k_reg > ctrl_k_limit) ? ctrl_k_limit : s3_k_reg;
-  reg [SUM_W-1:0] k_stride;
-  reg [SUM_W-1:0] ahead;
-  always @(*) begin
-    k_stride = {SUM_W{1'b0}};
-    for (i = 0; i < KW; i = i + 1) begin
-      if (k_use[i]) begin
-        k_stride = k_stride +
-            ({{(SUM_W - `MPF_STRIDE_W) {verdict_stride[`MPF_STRIDE_W-1]}}, verdict_stride} << i);
-      end
-    end
-    ahead = {{(SUM_W - VW) {s3_va_reg[VW-1]}}, s3_va_reg} + k_stride;
-  end
-  wire ahead_ok = (ahead[SUM_W-1:VW-1] == {(SUM_W - VW + 1) {1'b0}}) ||
-      (ahead[SUM_W-1:VW-1] == {(SUM_W - VW + 1) {1'b1}});
+  wire [KS_W-1:0] stride_ext = {{KW{verdict_stride[`MPF_STRIDE_W-1]}}, verdict_stride};
+  wire [KS_W-1:0] k_stride = (k_use[0] ? stride_ext : {KS_W{1'b0}}) +
+      (k_use[1] ? (stride_ext << 1) : {KS_W{1'b0}}) + (k_use[2] ? (stride_ext << 2) : {KS_W{1'b0}}) +
+      (k_use[3] ? (stride_ext << 3) : {KS_W{1'b0}}) + (k_use[4] ? (stride_ext << 4) : {KS_W{1'b0}});
 
   // outputs of the op
+  reg ahead_valid_reg;
+  reg ahead_runahead_reg;
+  reg [`MPF_ALLOC_KIND_W-1:0] ahead_kind_reg;
+  reg [GW-1:0] ahead_gen_reg;
+  reg [VW-1:0] ahead_va_reg;
+  reg ahead_va_ok_reg;
+  reg [KS_W-1:0] ahead_k_stride_reg;
+  reg [IW:0] ahead_index_reg;
+  reg [`MPF_FUNCT3_W-1:0] ahead_funct3_reg;
+  reg [S-1:0] ahead_slot_valid_reg;
+  reg [S-1:0] ahead_slot_self_reg;
+  reg [S*`MPF_ALPHA_W-1:0] ahead_slot_alpha_reg;
+  reg [S*BW-1:0] ahead_slot_beta_reg;
   reg alloc_valid_reg;
   reg [`MPF_ALLOC_KIND_W-1:0] alloc_kind_reg;
   reg [IW:0] alloc_index_reg;
@@ -583,27 +612,57 @@ module mpf_link_bank #(
 
   always @(posedge clk) begin
     if (!rst_n || ctx_switch) begin
+      ahead_valid_reg <= 1'b0;
       alloc_valid_reg <= 1'b0;
       probe_valid_reg <= 1'b0;
       ra_valid_reg    <= 1'b0;
     end else begin
-      alloc_valid_reg <= runahead || hop || grant;
+      ahead_valid_reg <= runahead || hop || grant;
+      alloc_valid_reg <= ahead_valid_reg;
       probe_valid_reg <= s3_op_reg && s3_hit_reg;
       ra_valid_reg    <= stride_conf;
     end
   end
 
+  // the allocation takes one more cycle for the run-ahead address
+  wire [SUM_W-1:0] ahead_sum;
+
+  mpf_link_add #(
+      .WIDTH(SUM_W),
+      .BLOCK(SUM_W / 4)
+  ) u_ahead (
+      .a  ({{(SUM_W - VW) {ahead_va_reg[VW-1]}}, ahead_va_reg}),
+      .b  ({{(SUM_W - KS_W) {ahead_k_stride_reg[KS_W-1]}}, ahead_k_stride_reg}),
+      .cin(1'b0),
+      .sum(ahead_sum)
+  );
+
+  wire ahead_ok = (ahead_sum[SUM_W-1:VW-1] == {(SUM_W - VW + 1) {1'b0}}) ||
+      (ahead_sum[SUM_W-1:VW-1] == {(SUM_W - VW + 1) {1'b1}});
+
   always @(posedge clk) begin
-    alloc_kind_reg <= runahead ? `MPF_ALLOC_RUNAHEAD : hop ? `MPF_ALLOC_HOP : `MPF_ALLOC_GRANT;
-    alloc_index_reg <= s3_hash_reg[IW:0];
-    alloc_gen_reg <= s3_gen_reg;
-    alloc_va_reg <= runahead ? ahead[VW-1:0] : self_va;
-    alloc_va_ok_reg <= runahead ? ahead_ok : self_va_ok;
-    alloc_funct3_reg <= s3_funct3_reg;
-    alloc_slot_valid_reg <= pred;
-    alloc_slot_self_reg <= pred_self & pred;
-    alloc_slot_alpha_reg <= pred_alpha;
-    alloc_slot_beta_reg <= pred_beta;
+    ahead_runahead_reg <= runahead;
+    ahead_kind_reg <= runahead ? `MPF_ALLOC_RUNAHEAD : hop ? `MPF_ALLOC_HOP : `MPF_ALLOC_GRANT;
+    ahead_gen_reg <= s3_gen_reg;
+    ahead_va_reg <= runahead ? s3_va_reg : self_va;
+    ahead_va_ok_reg <= self_va_ok;
+    ahead_k_stride_reg <= k_stride;
+    alloc_kind_reg <= ahead_kind_reg;
+    alloc_gen_reg <= ahead_gen_reg;
+    alloc_va_reg <= ahead_runahead_reg ? ahead_sum[VW-1:0] : ahead_va_reg;
+    alloc_va_ok_reg <= ahead_runahead_reg ? ahead_ok : ahead_va_ok_reg;
+    ahead_index_reg <= s3_hash_reg[IW:0];
+    ahead_funct3_reg <= s3_funct3_reg;
+    ahead_slot_valid_reg <= pred;
+    ahead_slot_self_reg <= pred_self & pred;
+    ahead_slot_alpha_reg <= pred_alpha;
+    ahead_slot_beta_reg <= pred_beta;
+    alloc_index_reg <= ahead_index_reg;
+    alloc_funct3_reg <= ahead_funct3_reg;
+    alloc_slot_valid_reg <= ahead_slot_valid_reg;
+    alloc_slot_self_reg <= ahead_slot_self_reg;
+    alloc_slot_alpha_reg <= ahead_slot_alpha_reg;
+    alloc_slot_beta_reg <= ahead_slot_beta_reg;
     probe_index_reg <= s3_hash_reg[IW:0];
     probe_line_reg <= s3_va_reg[VW-1:`MPF_LINE_OFF_W];
     probe_gen_reg <= s3_gen_reg;

@@ -75,8 +75,9 @@ module mpf_link_update #(
   reg [BW-1:0] beta_next;
   reg all_zero;
   reg any_recognized;
-  reg [SUM_W-1:0] term;
-  reg [SUM_W-1:0] sum;
+  reg [S*SUM_W-1:0] add_a;
+  reg [S*SUM_W-1:0] add_b;
+  wire [S*SUM_W-1:0] add_sum;
   reg [HW-1:0] hash_in;
 
   always @(*) begin
@@ -234,12 +235,32 @@ module mpf_link_update #(
       pred_self[s] = slot_valid[s] && slot_hash[s] == own_hash;
       pred_alpha[s*`MPF_ALPHA_W+:`MPF_ALPHA_W] = best_alpha[s];
       pred_beta[s*BW+:BW] = beta[s][best_alpha[s]];
-      term = {{(SUM_W - `MPF_XLEN) {value[`MPF_XLEN-1]}}, value} << best_alpha[s];
-      sum = term + {{(SUM_W - BW) {beta[s][best_alpha[s]][BW-1]}}, beta[s][best_alpha[s]]};
-      pred_va[s*`MPF_VA_W+:`MPF_VA_W] = sum[`MPF_VA_W-1:0];
-      pred_va_ok[s] = (sum[SUM_W-1:`MPF_VA_W-1] == {(SUM_W - `MPF_VA_W + 1) {1'b0}}) ||
-          (sum[SUM_W-1:`MPF_VA_W-1] == {(SUM_W - `MPF_VA_W + 1) {1'b1}});
+      add_a[s*SUM_W+:SUM_W] = {{(SUM_W - `MPF_XLEN) {value[`MPF_XLEN-1]}}, value} << best_alpha[s];
+      add_b[s*SUM_W+:SUM_W] = {
+        {(SUM_W - BW) {beta[s][best_alpha[s]][BW-1]}}, beta[s][best_alpha[s]]
+      };
     end
   end
+
+  // alpha * V + beta
+  genvar gs;
+  generate
+    for (gs = 0; gs < S; gs = gs + 1) begin : g_sum
+      mpf_link_add #(
+          .WIDTH(SUM_W),
+          .BLOCK(SUM_W / 4)
+      ) u_sum (
+          .a  (add_a[gs*SUM_W+:SUM_W]),
+          .b  (add_b[gs*SUM_W+:SUM_W]),
+          .cin(1'b0),
+          .sum(add_sum[gs*SUM_W+:SUM_W])
+      );
+
+      assign pred_va[gs*`MPF_VA_W+:`MPF_VA_W] = add_sum[gs*SUM_W+:`MPF_VA_W];
+      assign pred_va_ok[gs] =
+          (add_sum[gs*SUM_W+`MPF_VA_W-1+:SUM_W-`MPF_VA_W+1] == {(SUM_W - `MPF_VA_W + 1) {1'b0}}) ||
+          (add_sum[gs*SUM_W+`MPF_VA_W-1+:SUM_W-`MPF_VA_W+1] == {(SUM_W - `MPF_VA_W + 1) {1'b1}});
+    end
+  endgenerate
 
 endmodule
