@@ -5,78 +5,683 @@ module mpf_chase (
     input wire rst_n,
 
     // control
-    input wire [ `MPF_HOP_W-1:0] ctrl_hop_limit,
+    input wire [`MPF_HOP_W-1:0] ctrl_hop_limit,
     input wire                  ctx_switch,
     input wire [`MPF_GEN_W-1:0] ctx_gen,
 
     // allocations and grants from the link banks
-    input wire [                                         `MPF_REC_LANES-1:0] s_alloc_valid,
-    input wire [                          `MPF_REC_LANES*`MPF_ALLOC_KIND_W-1:0] s_alloc_kind,
-    input wire [                            `MPF_REC_LANES*`MPF_LINK_IDX_W-1:0] s_alloc_index,
-    input wire [                                 `MPF_REC_LANES*`MPF_GEN_W-1:0] s_alloc_gen,
-    input wire [                                  `MPF_REC_LANES*`MPF_VA_W-1:0] s_alloc_va,
-    input wire [                                         `MPF_REC_LANES-1:0] s_alloc_va_ok,
-    input wire [                              `MPF_REC_LANES*`MPF_FUNCT3_W-1:0] s_alloc_funct3,
-    input wire [                             `MPF_REC_LANES*`MPF_LINK_SLOTS-1:0] s_alloc_slot_valid,
-    input wire [                             `MPF_REC_LANES*`MPF_LINK_SLOTS-1:0] s_alloc_slot_self,
-    input wire [                `MPF_REC_LANES*`MPF_LINK_SLOTS*`MPF_ALPHA_W-1:0] s_alloc_slot_alpha,
-    input wire [                 `MPF_REC_LANES*`MPF_LINK_SLOTS*`MPF_BETA_W-1:0] s_alloc_slot_beta,
+    input wire [                             `MPF_REC_LANES-1:0] s_alloc_valid,
+    input wire [           `MPF_REC_LANES*`MPF_ALLOC_KIND_W-1:0] s_alloc_kind,
+    input wire [             `MPF_REC_LANES*`MPF_LINK_IDX_W-1:0] s_alloc_index,
+    input wire [                  `MPF_REC_LANES*`MPF_GEN_W-1:0] s_alloc_gen,
+    input wire [                   `MPF_REC_LANES*`MPF_VA_W-1:0] s_alloc_va,
+    input wire [                             `MPF_REC_LANES-1:0] s_alloc_va_ok,
+    input wire [               `MPF_REC_LANES*`MPF_FUNCT3_W-1:0] s_alloc_funct3,
+    input wire [             `MPF_REC_LANES*`MPF_LINK_SLOTS-1:0] s_alloc_slot_valid,
+    input wire [             `MPF_REC_LANES*`MPF_LINK_SLOTS-1:0] s_alloc_slot_self,
+    input wire [`MPF_REC_LANES*`MPF_LINK_SLOTS*`MPF_ALPHA_W-1:0] s_alloc_slot_alpha,
+    input wire [ `MPF_REC_LANES*`MPF_LINK_SLOTS*`MPF_BETA_W-1:0] s_alloc_slot_beta,
 
     // retiring producer instances
-    input wire [                 `MPF_REC_LANES-1:0] s_probe_valid,
-    input wire [`MPF_REC_LANES*`MPF_LINK_IDX_W-1:0]  s_probe_index,
-    input wire [ `MPF_REC_LANES*`MPF_VA_LINE_W-1:0]  s_probe_line,
-    input wire [     `MPF_REC_LANES*`MPF_GEN_W-1:0]  s_probe_gen,
+    input wire [                `MPF_REC_LANES-1:0] s_probe_valid,
+    input wire [`MPF_REC_LANES*`MPF_LINK_IDX_W-1:0] s_probe_index,
+    input wire [ `MPF_REC_LANES*`MPF_VA_LINE_W-1:0] s_probe_line,
+    input wire [     `MPF_REC_LANES*`MPF_GEN_W-1:0] s_probe_gen,
 
     // hop state and events toward the link banks
-    output wire [                       `MPF_CHASE_ENTRIES-1:0] m_hop_valid,
-    output wire [                       `MPF_CHASE_ENTRIES-1:0] m_hop_parked,
-    output wire [`MPF_CHASE_ENTRIES*`MPF_LINK_IDX_W-1:0]         m_hop_index,
-    output wire                                                  m_cevt_valid,
-    output wire [                          `MPF_LINK_IDX_W-1:0] m_cevt_index,
-    output wire [                              `MPF_CEVT_W-1:0] m_cevt_kind,
+    output wire [                `MPF_CHASE_ENTRIES-1:0] m_hop_valid,
+    output wire [                `MPF_CHASE_ENTRIES-1:0] m_hop_parked,
+    output wire [`MPF_CHASE_ENTRIES*`MPF_LINK_IDX_W-1:0] m_hop_index,
+    output wire                                          m_cevt_valid,
+    output wire [                   `MPF_LINK_IDX_W-1:0] m_cevt_index,
+    output wire [                       `MPF_CEVT_W-1:0] m_cevt_kind,
 
     // value read candidates
-    output wire                         m_vread_valid,
-    output wire [        `MPF_VA_W-1:0] m_vread_va,
-    output wire                         m_vread_va_ok,
-    output wire [    `MPF_FUNCT3_W-1:0] m_vread_funct3,
-    output wire [ `MPF_CHASE_IDX_W-1:0] m_vread_owner,
-    output wire [ `MPF_CHASE_GEN_W-1:0] m_vread_owner_gen,
-    output wire [       `MPF_GEN_W-1:0] m_vread_gen,
+    output wire                        m_vread_valid,
+    output wire [       `MPF_VA_W-1:0] m_vread_va,
+    output wire                        m_vread_va_ok,
+    output wire [   `MPF_FUNCT3_W-1:0] m_vread_funct3,
+    output wire [`MPF_CHASE_IDX_W-1:0] m_vread_owner,
+    output wire [`MPF_CHASE_GEN_W-1:0] m_vread_owner_gen,
+    output wire [      `MPF_GEN_W-1:0] m_vread_gen,
 
     // consumer candidates
-    output wire                     m_cand_valid,
-    output wire [    `MPF_VA_W-1:0] m_cand_va,
-    output wire                     m_cand_va_ok,
-    output wire [ `MPF_PF_ID_W-1:0] m_cand_pf_id,
-    output wire [   `MPF_GEN_W-1:0] m_cand_gen,
+    output wire                    m_cand_valid,
+    output wire [   `MPF_VA_W-1:0] m_cand_va,
+    output wire                    m_cand_va_ok,
+    output wire [`MPF_PF_ID_W-1:0] m_cand_pf_id,
+    output wire [  `MPF_GEN_W-1:0] m_cand_gen,
 
     // reads served by the value buffer or an outstanding read, bypassing translation
-    output wire                         m_lread_valid,
-    input  wire                         m_lread_ready,
-    output wire [   `MPF_VA_LINE_W-1:0] m_lread_line,
-    output wire [                  2:0] m_lread_word,
-    output wire [ `MPF_CHASE_IDX_W-1:0] m_lread_owner,
-    output wire [ `MPF_CHASE_GEN_W-1:0] m_lread_owner_gen,
-    output wire [       `MPF_GEN_W-1:0] m_lread_gen,
+    output wire                        m_lread_valid,
+    input  wire                        m_lread_ready,
+    output wire [  `MPF_VA_LINE_W-1:0] m_lread_line,
+    output wire [                 2:0] m_lread_word,
+    output wire [`MPF_CHASE_IDX_W-1:0] m_lread_owner,
+    output wire [`MPF_CHASE_GEN_W-1:0] m_lread_owner_gen,
+    output wire [      `MPF_GEN_W-1:0] m_lread_gen,
 
     // words and notices
-    input wire                         s_word_valid,
-    input wire [ `MPF_CHASE_IDX_W-1:0] s_word_owner,
-    input wire [ `MPF_CHASE_GEN_W-1:0] s_word_owner_gen,
-    input wire [      `MPF_WORD_W-1:0] s_word_data,
-    input wire                         s_xnote_valid,
-    input wire [ `MPF_CHASE_IDX_W-1:0] s_xnote_owner,
-    input wire [ `MPF_CHASE_GEN_W-1:0] s_xnote_owner_gen,
-    input wire [      `MPF_NOTE_W-1:0] s_xnote_reason,
-    input wire                         s_rnote_valid,
-    input wire [ `MPF_CHASE_IDX_W-1:0] s_rnote_owner,
-    input wire [ `MPF_CHASE_GEN_W-1:0] s_rnote_owner_gen,
-    input wire [      `MPF_NOTE_W-1:0] s_rnote_reason,
+    input wire                        s_word_valid,
+    input wire [`MPF_CHASE_IDX_W-1:0] s_word_owner,
+    input wire [`MPF_CHASE_GEN_W-1:0] s_word_owner_gen,
+    input wire [     `MPF_WORD_W-1:0] s_word_data,
+    input wire                        s_xnote_valid,
+    input wire [`MPF_CHASE_IDX_W-1:0] s_xnote_owner,
+    input wire [`MPF_CHASE_GEN_W-1:0] s_xnote_owner_gen,
+    input wire [     `MPF_NOTE_W-1:0] s_xnote_reason,
+    input wire                        s_rnote_valid,
+    input wire [`MPF_CHASE_IDX_W-1:0] s_rnote_owner,
+    input wire [`MPF_CHASE_GEN_W-1:0] s_rnote_owner_gen,
+    input wire [     `MPF_NOTE_W-1:0] s_rnote_reason,
 
     // event counts
     output wire [`MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] m_cnt_inc
 );
+
+  localparam integer ENTRIES = `MPF_CHASE_ENTRIES;
+  localparam integer IDX_W = `MPF_CHASE_IDX_W;
+  localparam integer EGEN_W = `MPF_CHASE_GEN_W;
+  localparam integer LANES = `MPF_REC_LANES;
+  localparam integer SLOTS = `MPF_LINK_SLOTS;
+  localparam integer TIMER_W = `MPF_CHASE_TIMER_W;
+  localparam integer LINE_LSB = `MPF_LINE_OFF_W;
+  localparam [TIMER_W-1:0] TIMER_LAST = `MPF_CHASE_TIMEOUT - 1;
+
+  // entry states
+  localparam integer STATE_W = 4;
+  localparam [STATE_W-1:0] ST_FREE = 4'd0;
+  localparam [STATE_W-1:0] ST_ISSUE = 4'd1;
+  localparam [STATE_W-1:0] ST_SENDING = 4'd2;
+  localparam [STATE_W-1:0] ST_FOLLOW = 4'd3;
+  localparam [STATE_W-1:0] ST_LOCAL = 4'd4;
+  localparam [STATE_W-1:0] ST_WAIT = 4'd5;
+  localparam [STATE_W-1:0] ST_READY = 4'd6;
+  localparam [STATE_W-1:0] ST_BUSY = 4'd7;
+  localparam [STATE_W-1:0] ST_PARK = 4'd8;
+
+  // event slots, in output priority
+  localparam integer EVENTS = 4;
+  localparam integer EV_DUP = 0;
+  localparam integer EV_LATE0 = 1;
+  localparam integer EV_WORD = 3;
+
+  // entries
+  reg [STATE_W-1:0] state_reg[0:ENTRIES-1];
+  reg [ENTRIES-1:0] hop_reg;
+  reg [`MPF_LINK_IDX_W-1:0] index_reg[0:ENTRIES-1];
+  reg [`MPF_GEN_W-1:0] gen_reg[0:ENTRIES-1];
+  reg [EGEN_W-1:0] egen_reg[0:ENTRIES-1];
+  reg [`MPF_VA_W-1:0] va_reg[0:ENTRIES-1];
+  reg [ENTRIES-1:0] va_ok_reg;
+  reg [`MPF_FUNCT3_W-1:0] funct3_reg[0:ENTRIES-1];
+  reg [`MPF_HOP_W-1:0] hops_reg[0:ENTRIES-1];
+  reg [TIMER_W-1:0] timer_reg[0:ENTRIES-1];
+  reg [IDX_W-1:0] leader_reg[0:ENTRIES-1];
+  reg [`MPF_WORD_W-1:0] word_reg[0:ENTRIES-1];
+  reg [SLOTS-1:0] slot_valid_reg[0:ENTRIES-1];
+  reg [SLOTS-1:0] slot_self_reg[0:ENTRIES-1];
+  reg [SLOTS*`MPF_ALPHA_W-1:0] slot_alpha_reg[0:ENTRIES-1];
+  reg [SLOTS*`MPF_BETA_W-1:0] slot_beta_reg[0:ENTRIES-1];
+
+  reg [STATE_W-1:0] state_next[0:ENTRIES-1];
+
+  integer i;
+  integer l;
+
+  // state decode
+  reg [ENTRIES-1:0] is_free;
+  reg [ENTRIES-1:0] is_wait;
+  reg [ENTRIES-1:0] is_park;
+  reg [ENTRIES-1:0] is_timed;
+  reg [ENTRIES-1:0] is_pending;
+  reg [ENTRIES-1:0] expire;
+
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      is_free[i] = state_reg[i] == ST_FREE;
+      is_wait[i] = state_reg[i] == ST_WAIT;
+      is_park[i] = state_reg[i] == ST_PARK;
+      is_pending[i] = (state_reg[i] == ST_ISSUE) | (state_reg[i] == ST_SENDING) |
+          (state_reg[i] == ST_FOLLOW) | (state_reg[i] == ST_LOCAL) | (state_reg[i] == ST_WAIT);
+      is_timed[i] = ~is_free[i] & (state_reg[i] != ST_SENDING) & (state_reg[i] != ST_BUSY);
+    end
+  end
+
+  // answers
+  wire word_take = s_word_valid & is_wait[s_word_owner] &
+      (egen_reg[s_word_owner] == s_word_owner_gen);
+  wire xnote_take = s_xnote_valid & is_wait[s_xnote_owner] &
+      (egen_reg[s_xnote_owner] == s_xnote_owner_gen);
+  wire rnote_take = s_rnote_valid & is_wait[s_rnote_owner] &
+      (egen_reg[s_rnote_owner] == s_rnote_owner_gen);
+
+  reg [ENTRIES-1:0] answered;
+
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      answered[i] = (word_take & (s_word_owner == i[IDX_W-1:0])) |
+          (xnote_take & (s_xnote_owner == i[IDX_W-1:0])) |
+          (rnote_take & (s_rnote_owner == i[IDX_W-1:0]));
+      expire[i] = is_timed[i] & (timer_reg[i] == TIMER_LAST) & ~answered[i];
+    end
+  end
+
+  // read issue, one entry per cycle
+  reg [ENTRIES-1:0] issue_request;
+  reg [ENTRIES-1:0] local_request;
+  reg [ENTRIES-1:0] ready_request;
+
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      issue_request[i] = (state_reg[i] == ST_ISSUE) & ~expire[i];
+      local_request[i] = (state_reg[i] == ST_LOCAL) & ~expire[i];
+      ready_request[i] = (state_reg[i] == ST_READY) & ~expire[i];
+    end
+  end
+
+  wire issue_found;
+  wire [IDX_W-1:0] issue_pick;
+
+  mpf_chase_pick u_issue_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(issue_request),
+      .take   (1'b1),
+      .found  (issue_found),
+      .pick   (issue_pick)
+  );
+
+  reg send_valid_reg;
+  reg [IDX_W-1:0] send_entry_reg;
+
+  wire [`MPF_VA_W-1:0] send_va = va_reg[send_entry_reg];
+  wire send_va_ok = va_ok_reg[send_entry_reg];
+  reg [ENTRIES-1:0] leader_match;
+  reg [IDX_W-1:0] leader_pick;
+
+  // coalesce with a live read of the same line
+  always @(*) begin
+    leader_pick = {IDX_W{1'b0}};
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      leader_match[i] = is_wait[i] & va_ok_reg[i] & send_va_ok &
+          (va_reg[i][`MPF_VA_W-1:LINE_LSB] == send_va[`MPF_VA_W-1:LINE_LSB]);
+      if (leader_match[i]) begin
+        leader_pick = i[IDX_W-1:0];
+      end
+    end
+  end
+
+  wire send_follow = send_valid_reg & (|leader_match);
+  wire send_read = send_valid_reg & ~(|leader_match);
+
+  always @(posedge clk) begin
+    if (!rst_n | ctx_switch) begin
+      send_valid_reg <= 1'b0;
+    end else begin
+      send_valid_reg <= issue_found;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_found) begin
+      send_entry_reg <= issue_pick;
+    end
+  end
+
+  // value read candidate
+  reg vread_valid_reg;
+  reg [`MPF_VA_W-1:0] vread_va_reg;
+  reg vread_va_ok_reg;
+  reg [`MPF_FUNCT3_W-1:0] vread_funct3_reg;
+  reg [IDX_W-1:0] vread_owner_reg;
+  reg [EGEN_W-1:0] vread_owner_gen_reg;
+  reg [`MPF_GEN_W-1:0] vread_gen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vread_valid_reg <= 1'b0;
+    end else begin
+      vread_valid_reg <= send_read & ~ctx_switch;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (send_read) begin
+      vread_va_reg        <= send_va;
+      vread_va_ok_reg     <= send_va_ok;
+      vread_funct3_reg    <= funct3_reg[send_entry_reg];
+      vread_owner_reg     <= send_entry_reg;
+      vread_owner_gen_reg <= egen_reg[send_entry_reg];
+      vread_gen_reg       <= gen_reg[send_entry_reg];
+    end
+  end
+
+  // local read
+  wire local_found;
+  wire [IDX_W-1:0] local_pick;
+  reg lread_valid_reg;
+  reg [`MPF_VA_LINE_W-1:0] lread_line_reg;
+  reg [2:0] lread_word_reg;
+  reg [IDX_W-1:0] lread_owner_reg;
+  reg [EGEN_W-1:0] lread_owner_gen_reg;
+  reg [`MPF_GEN_W-1:0] lread_gen_reg;
+  wire lread_load = local_found & (~lread_valid_reg | m_lread_ready) & ~ctx_switch;
+
+  mpf_chase_pick u_local_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(local_request),
+      .take   (lread_load),
+      .found  (local_found),
+      .pick   (local_pick)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n | ctx_switch) begin
+      lread_valid_reg <= 1'b0;
+    end else if (lread_load) begin
+      lread_valid_reg <= 1'b1;
+    end else if (m_lread_ready) begin
+      lread_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lread_load) begin
+      lread_line_reg      <= va_reg[local_pick][`MPF_VA_W-1:LINE_LSB];
+      lread_word_reg      <= va_reg[local_pick][LINE_LSB-1:3];
+      lread_owner_reg     <= local_pick;
+      lread_owner_gen_reg <= egen_reg[local_pick];
+      lread_gen_reg       <= gen_reg[local_pick];
+    end
+  end
+
+  // word processing
+  wire ready_found;
+  wire [IDX_W-1:0] ready_pick;
+  wire engine_ready;
+  reg engine_valid_reg;
+  reg [IDX_W-1:0] engine_entry_reg;
+  wire ready_take = ready_found & (~engine_valid_reg | engine_ready);
+  wire done_valid;
+  wire [IDX_W-1:0] done_entry;
+  wire done_next;
+  wire [`MPF_VA_W-1:0] done_va;
+  wire done_va_ok;
+
+  mpf_chase_pick u_ready_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(ready_request),
+      .take   (ready_take),
+      .found  (ready_found),
+      .pick   (ready_pick)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n | ctx_switch) begin
+      engine_valid_reg <= 1'b0;
+    end else if (~engine_valid_reg | engine_ready) begin
+      engine_valid_reg <= ready_found;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ready_take) begin
+      engine_entry_reg <= ready_pick;
+    end
+  end
+
+  mpf_chase_engine u_engine (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctx_switch  (ctx_switch),
+      .s_valid     (engine_valid_reg),
+      .s_ready     (engine_ready),
+      .s_entry     (engine_entry_reg),
+      .s_word      (word_reg[engine_entry_reg]),
+      .s_offset    (va_reg[engine_entry_reg][2:0]),
+      .s_funct3    (funct3_reg[engine_entry_reg]),
+      .s_hop       (hop_reg[engine_entry_reg]),
+      .s_index     (index_reg[engine_entry_reg]),
+      .s_gen       (gen_reg[engine_entry_reg]),
+      .s_slot_valid(slot_valid_reg[engine_entry_reg]),
+      .s_slot_self (slot_self_reg[engine_entry_reg]),
+      .s_slot_alpha(slot_alpha_reg[engine_entry_reg]),
+      .s_slot_beta (slot_beta_reg[engine_entry_reg]),
+      .m_done_valid(done_valid),
+      .m_done_entry(done_entry),
+      .m_done_next (done_next),
+      .m_done_va   (done_va),
+      .m_done_va_ok(done_va_ok),
+      .m_cand_valid(m_cand_valid),
+      .m_cand_va   (m_cand_va),
+      .m_cand_va_ok(m_cand_va_ok),
+      .m_cand_pf_id(m_cand_pf_id),
+      .m_cand_gen  (m_cand_gen)
+  );
+
+  wire done_continue = done_next & hop_reg[done_entry];
+  wire done_below_limit = hops_reg[done_entry] < ctrl_hop_limit;
+
+  // allocations and grants
+  reg [LANES-1:0] alloc_live;
+  reg [LANES-1:0] alloc_stale;
+  reg [LANES-1:0] alloc_grant;
+  reg [LANES-1:0] alloc_new;
+  reg [`MPF_LINK_IDX_W-1:0] alloc_index[0:LANES-1];
+  reg [`MPF_ALLOC_KIND_W-1:0] alloc_kind[0:LANES-1];
+
+  always @(*) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      alloc_kind[l] = s_alloc_kind[l*`MPF_ALLOC_KIND_W+:`MPF_ALLOC_KIND_W];
+      alloc_index[l] = s_alloc_index[l*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W];
+      alloc_stale[l] = rst_n & s_alloc_valid[l] &
+          (s_alloc_gen[l*`MPF_GEN_W+:`MPF_GEN_W] != ctx_gen);
+      alloc_live[l] = rst_n & s_alloc_valid[l] & ~alloc_stale[l];
+      alloc_grant[l] = alloc_live[l] & (alloc_kind[l] == `MPF_ALLOC_GRANT);
+      alloc_new[l] = alloc_live[l] & ((alloc_kind[l] == `MPF_ALLOC_RUNAHEAD) |
+                                      (alloc_kind[l] == `MPF_ALLOC_HOP));
+    end
+  end
+
+  // lane 0 takes the lowest free entry and lane 1 the highest
+  reg [IDX_W-1:0] free_low;
+  reg [IDX_W-1:0] free_high;
+
+  always @(*) begin
+    free_low  = {IDX_W{1'b0}};
+    free_high = {IDX_W{1'b0}};
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (is_free[i]) begin
+        free_low = i[IDX_W-1:0];
+      end
+    end
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (is_free[i]) begin
+        free_high = i[IDX_W-1:0];
+      end
+    end
+  end
+
+  wire any_free = |is_free;
+  wire [LANES-1:0] alloc_take;
+  wire [IDX_W-1:0] alloc_entry[0:LANES-1];
+
+  assign alloc_take[0] = alloc_new[0] & any_free & ~ctx_switch;
+  assign alloc_take[1]  = alloc_new[1] & any_free & ~ctx_switch &
+      ((free_low != free_high) | ~alloc_new[0]);
+  assign alloc_entry[0] = free_low;
+  assign alloc_entry[1] = free_high;
+
+  wire [LANES-1:0] alloc_full = alloc_new & ~alloc_take;
+
+  // late check
+  reg  [LANES-1:0] probe_late;
+
+  always @(*) begin
+    for (l = 0; l < LANES; l = l + 1) begin
+      probe_late[l] = 1'b0;
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (s_probe_valid[l] & is_pending[i] & ~hop_reg[i] &
+            (index_reg[i] == s_probe_index[l*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W]) &
+            (gen_reg[i] == s_probe_gen[l*`MPF_GEN_W+:`MPF_GEN_W]) &
+            (va_reg[i][`MPF_VA_W-1:LINE_LSB] ==
+             s_probe_line[l*`MPF_VA_LINE_W+:`MPF_VA_LINE_W])) begin
+          probe_late[l] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // entry state
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      state_next[i] = state_reg[i];
+      if (expire[i]) begin
+        state_next[i] = ST_FREE;
+      end
+      if (word_take & (s_word_owner == i[IDX_W-1:0])) begin
+        state_next[i] = ST_READY;
+      end
+      if ((xnote_take & (s_xnote_owner == i[IDX_W-1:0])) |
+          (rnote_take & (s_rnote_owner == i[IDX_W-1:0]))) begin
+        state_next[i] = ST_FREE;
+      end
+      if ((state_reg[i] == ST_FOLLOW) & ~expire[i] & ~is_wait[leader_reg[i]]) begin
+        state_next[i] = ST_LOCAL;
+      end
+      if (issue_found & (issue_pick == i[IDX_W-1:0])) begin
+        state_next[i] = ST_SENDING;
+      end
+      if (lread_load & (local_pick == i[IDX_W-1:0])) begin
+        state_next[i] = ST_WAIT;
+      end
+      if (ready_take & (ready_pick == i[IDX_W-1:0])) begin
+        state_next[i] = ST_BUSY;
+      end
+      if (send_valid_reg & (send_entry_reg == i[IDX_W-1:0])) begin
+        state_next[i] = send_follow ? ST_FOLLOW : ST_WAIT;
+      end
+      if (done_valid & (done_entry == i[IDX_W-1:0])) begin
+        state_next[i] = ~done_continue ? ST_FREE : done_below_limit ? ST_ISSUE : ST_PARK;
+      end
+      for (l = 0; l < LANES; l = l + 1) begin
+        if (alloc_grant[l] & is_park[i] & hop_reg[i] & (index_reg[i] == alloc_index[l])) begin
+          state_next[i] = ST_ISSUE;
+        end
+        if (alloc_take[l] & (alloc_entry[l] == i[IDX_W-1:0])) begin
+          state_next[i] = ST_ISSUE;
+        end
+      end
+      if (ctx_switch) begin
+        state_next[i] = ST_FREE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        state_reg[i] <= ST_FREE;
+        egen_reg[i]  <= {EGEN_W{1'b0}};
+        timer_reg[i] <= {TIMER_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        state_reg[i] <= state_next[i];
+        if (state_next[i] != state_reg[i]) begin
+          timer_reg[i] <= {TIMER_W{1'b0}};
+        end else if (timer_reg[i] != TIMER_LAST) begin
+          timer_reg[i] <= timer_reg[i] + 1'b1;
+        end
+        if ((state_next[i] == ST_FREE) & ~is_free[i]) begin
+          egen_reg[i] <= egen_reg[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // entry fields
+  always @(posedge clk) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (word_take & (s_word_owner == i[IDX_W-1:0])) begin
+        word_reg[i] <= s_word_data;
+      end
+      if (send_valid_reg & (send_entry_reg == i[IDX_W-1:0])) begin
+        leader_reg[i] <= leader_pick;
+        if (hops_reg[i] != {`MPF_HOP_W{1'b1}}) begin
+          hops_reg[i] <= hops_reg[i] + 1'b1;
+        end
+      end
+      if (done_valid & done_continue & (done_entry == i[IDX_W-1:0])) begin
+        va_reg[i]    <= done_va;
+        va_ok_reg[i] <= done_va_ok;
+      end
+      for (l = 0; l < LANES; l = l + 1) begin
+        if (alloc_take[l] & (alloc_entry[l] == i[IDX_W-1:0])) begin
+          hop_reg[i]        <= alloc_kind[l] == `MPF_ALLOC_HOP;
+          index_reg[i]      <= alloc_index[l];
+          gen_reg[i]        <= s_alloc_gen[l*`MPF_GEN_W+:`MPF_GEN_W];
+          va_reg[i]         <= s_alloc_va[l*`MPF_VA_W+:`MPF_VA_W];
+          va_ok_reg[i]      <= s_alloc_va_ok[l];
+          funct3_reg[i]     <= s_alloc_funct3[l*`MPF_FUNCT3_W+:`MPF_FUNCT3_W];
+          hops_reg[i]       <= {`MPF_HOP_W{1'b0}};
+          slot_valid_reg[i] <= s_alloc_slot_valid[l*SLOTS+:SLOTS];
+          slot_self_reg[i]  <= s_alloc_slot_self[l*SLOTS+:SLOTS];
+          slot_alpha_reg[i] <= s_alloc_slot_alpha[l*SLOTS*`MPF_ALPHA_W+:SLOTS*`MPF_ALPHA_W];
+          slot_beta_reg[i]  <= s_alloc_slot_beta[l*SLOTS*`MPF_BETA_W+:SLOTS*`MPF_BETA_W];
+        end
+      end
+    end
+  end
+
+  // events toward the link table
+  wire word_runahead = word_take & ~hop_reg[s_word_owner];
+  wire dup_runahead = (rnote_take & ~hop_reg[s_rnote_owner] &
+                       (s_rnote_reason == `MPF_NOTE_DUP)) |
+      (xnote_take & ~hop_reg[s_xnote_owner] & (s_xnote_reason == `MPF_NOTE_DUP));
+  wire [`MPF_LINK_IDX_W-1:0] dup_index = (rnote_take & (s_rnote_reason == `MPF_NOTE_DUP)) ?
+      index_reg[s_rnote_owner] : index_reg[s_xnote_owner];
+
+  reg [EVENTS-1:0] event_new;
+  reg [`MPF_LINK_IDX_W-1:0] event_new_index[0:EVENTS-1];
+  reg [EVENTS-1:0] event_valid_reg;
+  reg [`MPF_LINK_IDX_W-1:0] event_index_reg[0:EVENTS-1];
+  reg [EVENTS-1:0] event_out;
+  reg [EVENTS-1:0] event_lost;
+  reg [`MPF_CEVT_W-1:0] event_kind;
+
+  always @(*) begin
+    event_new[EV_DUP] = dup_runahead;
+    event_new_index[EV_DUP] = dup_index;
+    for (l = 0; l < LANES; l = l + 1) begin
+      event_new[EV_LATE0+l] = probe_late[l];
+      event_new_index[EV_LATE0+l] = s_probe_index[l*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W];
+    end
+    event_new[EV_WORD] = word_runahead;
+    event_new_index[EV_WORD] = index_reg[s_word_owner];
+    event_out = {EVENTS{1'b0}};
+    for (i = EVENTS - 1; i >= 0; i = i - 1) begin
+      if (event_valid_reg[i]) begin
+        event_out = {EVENTS{1'b0}};
+        event_out[i] = 1'b1;
+      end
+    end
+    event_lost = event_new & event_valid_reg & ~event_out;
+    event_kind = event_out[EV_DUP] ? `MPF_CEVT_DUP : event_out[EV_WORD] ? `MPF_CEVT_WORD :
+        `MPF_CEVT_LATE;
+  end
+
+  reg cevt_valid_reg;
+  reg [`MPF_LINK_IDX_W-1:0] cevt_index_reg;
+  reg [`MPF_CEVT_W-1:0] cevt_kind_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n | ctx_switch) begin
+      event_valid_reg <= {EVENTS{1'b0}};
+      cevt_valid_reg  <= 1'b0;
+    end else begin
+      event_valid_reg <= (event_valid_reg & ~event_out) | event_new;
+      cevt_valid_reg  <= |event_out;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < EVENTS; i = i + 1) begin
+      if (event_new[i] & ~(event_valid_reg[i] & ~event_out[i])) begin
+        event_index_reg[i] <= event_new_index[i];
+      end
+      if (event_out[i]) begin
+        cevt_index_reg <= event_index_reg[i];
+      end
+    end
+    cevt_kind_reg <= event_kind;
+  end
+
+  // hop state toward the link table
+  reg [ENTRIES-1:0] hop_valid;
+  reg [ENTRIES-1:0] hop_parked;
+  reg [ENTRIES*`MPF_LINK_IDX_W-1:0] hop_index;
+
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      hop_valid[i] = hop_reg[i] & ~is_free[i];
+      hop_parked[i] = hop_reg[i] & is_park[i];
+      hop_index[i*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W] = index_reg[i];
+    end
+  end
+
+  // event counts
+  reg [5:0] timeout_backlog_reg;
+  reg [5:0] timeout_total;
+  reg [2:0] timeout_out;
+  reg [2:0] hop_reads;
+  reg [2:0] runahead_allocs;
+  reg [2:0] lost_events;
+  reg [`MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_next;
+  reg [`MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_reg;
+
+  // Several entries can time out in one cycle, so the count is drained
+  // through a backlog at up to seven per cycle.
+  always @(*) begin
+    timeout_total = timeout_backlog_reg;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      timeout_total = timeout_total + {5'd0, expire[i] & ~ctx_switch};
+    end
+    timeout_out = (timeout_total > 6'd7) ? 3'd7 : timeout_total[2:0];
+    hop_reads = {2'b00, send_valid_reg & hop_reg[send_entry_reg]};
+    runahead_allocs = 3'd0;
+    for (l = 0; l < LANES; l = l + 1) begin
+      runahead_allocs = runahead_allocs +
+          {2'b00, alloc_take[l] & (alloc_kind[l] == `MPF_ALLOC_RUNAHEAD)};
+    end
+    lost_events = 3'd0;
+    for (i = 0; i < EVENTS; i = i + 1) begin
+      lost_events = lost_events + {2'b00, event_lost[i]};
+    end
+    cnt_next = {(`MPF_NUM_CNT * `MPF_CNT_INC_W) {1'b0}};
+    cnt_next[`MPF_CNT_DROP_STALE*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] =
+        {2'b00, alloc_stale[0]} + {2'b00, alloc_stale[1]};
+    cnt_next[`MPF_CNT_DROP_CHASE_FULL*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] =
+        {2'b00, alloc_full[0]} + {2'b00, alloc_full[1]};
+    cnt_next[`MPF_CNT_DROP_TIMEOUT*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = timeout_out;
+    cnt_next[`MPF_CNT_DROP_CHASE_EVT*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = lost_events;
+    cnt_next[`MPF_CNT_RUNAHEAD*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = runahead_allocs;
+    cnt_next[`MPF_CNT_HOPS*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = hop_reads;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      timeout_backlog_reg <= 6'd0;
+      cnt_reg <= {(`MPF_NUM_CNT * `MPF_CNT_INC_W) {1'b0}};
+    end else begin
+      timeout_backlog_reg <= timeout_total - {3'd0, timeout_out};
+      cnt_reg <= cnt_next;
+    end
+  end
+
+  // ports
+  assign m_hop_valid       = hop_valid;
+  assign m_hop_parked      = hop_parked;
+  assign m_hop_index       = hop_index;
+  assign m_cevt_valid      = rst_n & cevt_valid_reg;
+  assign m_cevt_index      = cevt_index_reg;
+  assign m_cevt_kind       = cevt_kind_reg;
+  assign m_vread_valid     = rst_n & vread_valid_reg;
+  assign m_vread_va        = vread_va_reg;
+  assign m_vread_va_ok     = vread_va_ok_reg;
+  assign m_vread_funct3    = vread_funct3_reg;
+  assign m_vread_owner     = vread_owner_reg;
+  assign m_vread_owner_gen = vread_owner_gen_reg;
+  assign m_vread_gen       = vread_gen_reg;
+  assign m_lread_valid     = rst_n & lread_valid_reg;
+  assign m_lread_line      = lread_line_reg;
+  assign m_lread_word      = lread_word_reg;
+  assign m_lread_owner     = lread_owner_reg;
+  assign m_lread_owner_gen = lread_owner_gen_reg;
+  assign m_lread_gen       = lread_gen_reg;
+  assign m_cnt_inc         = cnt_reg;
 
 endmodule

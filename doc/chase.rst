@@ -1,0 +1,286 @@
+mpf_chase: chain tracker
+========================
+
+``mpf_chase`` runs dependent prefetch chains ahead of the core. Each of its
+32 entries reads the value a producer load will return, waits for the 8-byte
+word, applies the load's size and sign, and turns each payload slot into a
+consumer prefetch ``alpha * v + beta``. A run-ahead entry does this once for a
+stride-confident producer and frees itself. A hop entry follows a self-link
+(a list or tree walk), sending the next node's read before its consumer
+candidates, and parks at the hop limit until the producer catches up.
+
+The unit has three modules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - ``mpf_chase``
+     - Entries, allocation, read issue and coalescing, answers, timeouts,
+       late check, events and counts
+   * - ``mpf_chase_engine``
+     - Word pipeline: size and sign, full-width sums, hop selection and
+       candidate emission
+   * - ``mpf_chase_pick``
+     - Round-robin pick of one entry out of 32, used three times
+
+Entry
+-----
+
+Every field is in flops, about 380 bits per entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Field
+     - Bits
+     - Meaning
+   * - state
+     - 4
+     - See `Entry states`_.
+   * - kind
+     - 1
+     - Run-ahead or hop.
+   * - producer index
+     - 9
+     - Link-table index of the producer.
+   * - context generation
+     - 4
+     - ``ctx_gen`` at allocation.
+   * - entry generation
+     - 3
+     - Sent as ``owner_gen`` with each read. Advances whenever the entry is
+       freed, for any reason.
+   * - VA, ``va_ok``, funct3
+     - 68
+     - Address of the value to read, and the producer load's size and sign.
+   * - hops
+     - 4
+     - Reads sent by a hop entry, saturating at 15.
+   * - timer
+     - 9
+     - Cycles in the current state.
+   * - leader
+     - 5
+     - Entry whose read this entry follows.
+   * - word
+     - 64
+     - Returned word.
+   * - payload
+     - 208
+     - Four slots of valid, self, ``alpha`` code and 48-bit ``beta``.
+
+Entry states
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - State
+     - Meaning
+     - Leaves to
+   * - FREE
+     - Unused.
+     - ISSUE on allocation.
+   * - ISSUE
+     - Needs its read. Timed.
+     - SENDING when picked.
+   * - SENDING
+     - Picked, in the coalescing stage for one cycle.
+     - WAIT after a value read candidate, FOLLOW when a live read covers its
+       line.
+   * - FOLLOW
+     - Waits for its leader's answer. Timed.
+     - LOCAL once the leader has left WAIT.
+   * - LOCAL
+     - Needs a local read. Timed.
+     - WAIT when the local read is loaded into ``m_lread``.
+   * - WAIT
+     - Read outstanding. Timed.
+     - READY on its word, FREE on a notice.
+   * - READY
+     - Word held, waits for the engine. Timed.
+     - BUSY when picked.
+   * - BUSY
+     - In the engine.
+     - FREE (run-ahead, or no self slot), ISSUE (hop below the limit) or
+       PARK (hop at the limit).
+   * - PARK
+     - Holds the next hop's VA unrequested. Timed.
+     - ISSUE on a grant.
+
+A timed state left unchanged for ``CHASE_TIMEOUT`` (256) cycles frees the
+entry and counts ``DROP_TIMEOUT``. An answer in the last cycle wins over the
+timeout.
+
+Allocation
+----------
+
+Allocations arrive valid-only on two lanes. Lane 0 takes the lowest free
+entry and lane 1 the highest. An allocation whose generation differs from
+``ctx_gen`` is dropped (``DROP_STALE``), and a run-ahead or hop allocation
+with no free entry is dropped (``DROP_CHASE_FULL``). ``RUNAHEAD`` counts the
+run-ahead allocations taken. A grant moves the parked hop entry of its
+producer index to ISSUE and is ignored when no such entry is parked.
+Allocations are not taken in the cycle of a context switch.
+
+Read issue
+----------
+
+One ISSUE entry per cycle is picked (cycle 0). In cycle 1 its VA line is
+compared with every entry in WAIT. On a match (both with ``va_ok``) the entry
+follows the lowest matching entry. Otherwise the value read candidate is
+registered and shows on ``m_vread`` in cycle 2 with the entry index as owner
+and the entry generation as ``owner_gen``. Both outcomes count a hop read
+(``HOPS``) for a hop entry.
+
+A follower sends its local read once the leader has left WAIT, so the line
+is normally in the value buffer of ``mpf_req`` by then. ``m_lread`` is a
+valid/ready register loaded with one LOCAL entry at a time. A value read whose
+``va_ok`` is 0 is still sent, and ``mpf_xlat`` answers it with a notice.
+
+Answers
+-------
+
+A word on ``s_word`` or a notice on ``s_xnote`` or ``s_rnote`` is taken only
+by an entry in WAIT whose entry generation equals the answer's ``owner_gen``.
+Anything else is discarded without a count. A notice of any reason frees the
+entry, which ends the chain.
+
+Word pipeline
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - 0
+     - A READY entry is picked.
+   * - 1
+     - The word is shifted by ``VA[2:0]`` bytes, cut to the funct3 size and
+       sign- or zero-extended.
+   * - 2
+     - Each slot computes ``(v << alpha) + beta`` at 68 bits. ``va_ok`` is
+       set when bits 67:63 are equal.
+   * - 3
+     - The next hop is the lowest valid self slot of a hop entry. The entry is
+       updated, and the candidate mask drops the next hop's slot, every slot
+       in the next hop's line and every slot in the line of a lower slot.
+   * - 4 on
+     - One consumer candidate per cycle, lowest slot first, on ``m_cand``
+       with ``pf_id = {1'b1, index, slot}`` and the entry's generation.
+
+The engine accepts a new entry every cycle while each carries at most one
+candidate. An entry with more candidates holds stage 3 for one cycle per
+extra candidate. The candidates of a hop that continues wait two cycles so
+that its next read, which goes to the ISSUE pick at once, normally reaches
+``mpf_xlat`` first.
+
+Hop chase
+---------
+
+A hop entry updated in stage 3 goes to ISSUE with the next VA when its hop
+count is below ``ctrl_hop_limit``, and to PARK with the next VA otherwise.
+A grant sends one more read, so the chase stays at the limit. A notice
+(non-canonical, null page, duplicate line in the filter, fault, L2 error)
+ends the chain, which is how a null-terminated list ends at the null page
+and how a cyclic list stops at the filter.
+
+``m_hop_valid``, ``m_hop_parked`` and ``m_hop_index`` decode the entry
+registers: valid for every hop entry that is not FREE, parked in PARK.
+
+Late check and events
+---------------------
+
+Each probe is compared with every run-ahead entry that has not yet taken its
+word (ISSUE, SENDING, FOLLOW, LOCAL or WAIT). A match on producer index,
+generation and VA line makes a ``LATE`` event. A ``DUP`` notice taken by a
+run-ahead entry makes a ``DUP`` event, and a word taken by one makes a
+``WORD`` event.
+
+Each event kind has one pending slot (``DUP``, late on probe lane 0, late on
+probe lane 1, ``WORD``), and one pending event per cycle leaves on
+``m_cevt`` in that order of priority. An event arriving at a slot that is
+still occupied is lost and counted as ``DROP_CHASE_EVT``.
+
+Context switch
+--------------
+
+``ctx_switch`` frees every entry, advances the generation of every entry that
+was in use, and clears the engine, the coalescing stage, the local read
+register and the pending events. Answers to reads of the old context then
+carry an old ``owner_gen`` and are discarded. A value read or candidate
+already in an output register carries the old context generation and is
+dropped by ``mpf_xlat``.
+
+Counters
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Counter
+     - Increment
+   * - ``DROP_STALE``
+     - Allocation or grant of an older context generation.
+   * - ``DROP_CHASE_FULL``
+     - Run-ahead or hop allocation with no free entry.
+   * - ``DROP_TIMEOUT``
+     - Entry freed after ``CHASE_TIMEOUT``. Several in one cycle are counted
+       over the following cycles, up to seven per cycle.
+   * - ``DROP_CHASE_EVT``
+     - Event lost to an occupied slot.
+   * - ``RUNAHEAD``
+     - Run-ahead allocation taken.
+   * - ``HOPS``
+     - Read sent by a hop entry, value read or local read.
+
+Assertions
+----------
+
+``rtl/sva/mpf_chase_checker.sv`` checks that no entry stays in a timed state
+for more than ``CHASE_TIMEOUT`` cycles, and that an entry moves to READY only
+on a word whose ``owner_gen`` equals the one its own read left with (tracked by
+the checker from ``m_vread`` and ``m_lread``) and never from FREE.
+
+Unit testbench
+--------------
+
+``dv/unit/chase/run.sh`` builds ``mpf_chase`` with ``mpf_req``, both
+checkers, a translation stand-in with identity pages and the null and
+canonical checks, and an L2 model that answers value reads from a memory
+image after 20 to 40 cycles (fixed seed). Expected reads and candidates come
+from a reference of the chase rules in ``chase_ref.svh``. The script prints
+``N passed, N failed`` last and exits non-zero on a failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - Checks
+   * - List walk
+     - 100 nodes of 16 bytes (next at +0, val at +8): eight reads, park,
+       one read per grant, parked entry times out.
+   * - Cyclic list
+     - Six-node cycle: each line read once, the seventh read gets ``DUP``
+       and the chain ends.
+   * - Null-terminated list
+     - Five nodes: the read at VA 0 gets ``NULL`` and the chain ends.
+   * - Run-ahead
+     - Two entries on one line (one value read, one local read), LW with
+       sign at byte offset 4, all four alphas, a sum that does not fit 64
+       bits, a late probe and a probe of another line.
+   * - Timeout
+     - Answer held 300 cycles: entry freed at 256, late word discarded, entry
+       reused.
+   * - Context switch
+     - Four reads in flight: no word, candidate or event after the switch,
+       stale answers counted, old-generation allocation dropped.

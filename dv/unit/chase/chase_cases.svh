@@ -1,0 +1,339 @@
+// directed cases
+
+function automatic bit same_reads(input logic [63:0] got[$], input logic [63:0] want[$]);
+  if (got.size() != want.size()) return 0;
+  foreach (got[k]) if (got[k] !== want[k]) return 0;
+  return 1;
+endfunction
+
+function automatic bit same_lines(input logic [49:0] got[$], input logic [49:0] want[$]);
+  if (got.size() != want.size()) return 0;
+  foreach (got[k]) if (got[k] !== want[k]) return 0;
+  return 1;
+endfunction
+
+function automatic bit same_cands(input cand_t got[$], input cand_t want[$]);
+  bit used[$];
+  if (got.size() != want.size()) return 0;
+  foreach (want[k]) used.push_back(0);
+  foreach (got[g]) begin
+    bit found;
+    found = 0;
+    foreach (want[k]) begin
+      if (!found && !used[k] && got[g].va === want[k].va && got[g].ok === want[k].ok &&
+          got[g].pf_id === want[k].pf_id) begin
+        used[k] = 1;
+        found   = 1;
+      end
+    end
+    if (!found) return 0;
+  end
+  return 1;
+endfunction
+
+function automatic int count_events(input logic [1:0] kind, input logic [8:0] index);
+  int n = 0;
+  foreach (event_kind_log[k]) if (event_kind_log[k] == kind && event_index_log[k] == index) n++;
+  return n;
+endfunction
+
+function automatic int count_notes(input logic [2:0] reason);
+  int n = 0;
+  foreach (note_log[k]) if (note_log[k] == reason) n++;
+  return n;
+endfunction
+
+function automatic int live_hops(input logic [8:0] index, input bit parked_only);
+  int n = 0;
+  for (int k = 0; k < ENTRIES; k++) begin
+    if (hop_valid[k] && hop_index[k*9+:9] == index && (!parked_only || hop_parked[k])) n++;
+  end
+  return n;
+endfunction
+
+function automatic slots_t list_slots(input logic [47:0] far_beta);
+  slots_t s;
+  s.valid = 4'b0111;
+  s.self_link = 4'b0001;
+  s.alpha = '0;
+  s.beta[0] = 48'd0;
+  s.beta[1] = 48'd8;
+  s.beta[2] = far_beta;
+  s.beta[3] = 48'd0;
+  return s;
+endfunction
+
+// nodes of 16 bytes, next at +0 and val at +8, three lines apart
+function automatic logic [63:0] node_addr(input int i);
+  return 64'h0000_1000_0000 + 64'(i) * 64'hc0 + 64'(i % 4) * 64'h10;
+endfunction
+
+task automatic wait_parked(input logic [8:0] index, input int limit_cycles);
+  int n = 0;
+  while (live_hops(
+      index, 1
+  ) == 0 && n < limit_cycles) begin
+    @(posedge clk);
+    n++;
+  end
+  #2;
+endtask
+
+task automatic grant(input logic [8:0] index);
+  alloc_valid[0] = 1'b1;
+  alloc_kind[0]  = `MPF_ALLOC_GRANT;
+  alloc_index[0] = index;
+  alloc_gen[0]   = ctx_gen;
+  idle(1);
+endtask
+
+task automatic case_list_walk();
+  slots_t slots = list_slots(48'h10_0000);
+  expect_t e;
+  logic [8:0] index = 9'h0a5;
+  int reads_at_limit;
+  start(8);
+  for (int i = 0; i < 100; i++) begin
+    mem[node_addr(i)]   = (i < 99) ? node_addr(i + 1) : 64'd0;
+    mem[node_addr(i)+8] = 64'(i);
+  end
+  e = ref_hop_chain(node_addr(1), 3'd3, slots, index, 8, 0);
+  allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, node_addr(1), 3'd3, slots);
+  idle(1);
+  wait_parked(index, 1000);
+  idle(100);
+  check(same_reads(read_log, e.reads), "list: value reads up to the hop limit");
+  check(same_lines(l2_read_log, e.l2_reads), "list: L2 value reads");
+  check(same_cands(cand_log, e.cands), "list: consumer candidates");
+  check(e.parked && live_hops(index, 1) == 1, "list: parked at the hop limit");
+  check(cnt[`MPF_CNT_HOPS] == 8, $sformatf("list: HOPS counts 8 (got %0d)", cnt[`MPF_CNT_HOPS]));
+  reads_at_limit = read_log.size();
+
+  // each grant releases exactly one hop
+  e = ref_hop_chain(node_addr(1), 3'd3, slots, index, 8, 3);
+  for (int g = 0; g < 3; g++) begin
+    grant(index);
+    idle(2);
+    wait_parked(index, 200);
+  end
+  idle(20);
+  check(read_log.size() == reads_at_limit + 3, "list: one read per grant");
+  check(same_reads(read_log, e.reads), "list: reads after grants");
+  check(same_cands(cand_log, e.cands), "list: candidates after grants");
+  check(live_hops(index, 1) == 1, "list: parked again after grants");
+
+  // a parked chase with no grant times out
+  idle(300);
+  check(live_hops(index, 0) == 0, "list: parked entry freed after CHASE_TIMEOUT");
+  check(cnt[`MPF_CNT_DROP_TIMEOUT] == 1, "list: DROP_TIMEOUT counts the parked entry");
+endtask
+
+task automatic case_cyclic_list();
+  slots_t slots = list_slots(48'h20_0000);
+  expect_t e;
+  logic [8:0] index = 9'h033;
+  start(8);
+  for (int i = 0; i < 6; i++) begin
+    mem[node_addr(i)]   = node_addr((i + 1) % 6);
+    mem[node_addr(i)+8] = 64'(i);
+  end
+  e = ref_hop_chain(node_addr(1), 3'd3, slots, index, 8, 0);
+  allocate(1, `MPF_ALLOC_HOP, index, ctx_gen, node_addr(1), 3'd3, slots);
+  idle(1);
+  idle(600);
+  check(e.note == `MPF_NOTE_DUP, "cyclic: reference ends on a duplicate");
+  check(same_reads(read_log, e.reads), "cyclic: value reads until the filter stops the cycle");
+  check(same_lines(l2_read_log, e.l2_reads), "cyclic: each line read from the L2 once");
+  check(same_cands(cand_log, e.cands), "cyclic: consumer candidates");
+  check(count_notes(`MPF_NOTE_DUP) == 1, "cyclic: one DUP notice");
+  check(live_hops(index, 0) == 0, "cyclic: chain ended");
+  check(cnt[`MPF_CNT_DROP_FILTER] >= 1, "cyclic: DROP_FILTER counted");
+endtask
+
+task automatic case_null_list();
+  slots_t slots = list_slots(48'h10_0000);
+  expect_t e;
+  logic [8:0] index = 9'h101;
+  start(8);
+  for (int i = 0; i < 5; i++) begin
+    mem[node_addr(i)]   = (i < 4) ? node_addr(i + 1) : 64'd0;
+    mem[node_addr(i)+8] = 64'(i);
+  end
+  e = ref_hop_chain(node_addr(1), 3'd3, slots, index, 8, 0);
+  allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, node_addr(1), 3'd3, slots);
+  idle(1);
+  idle(400);
+  check(e.note == `MPF_NOTE_NULL && e.reads.size() == 5, "null: reference ends at the null page");
+  check(same_reads(read_log, e.reads), "null: value reads");
+  check(same_lines(l2_read_log, e.l2_reads), "null: L2 value reads");
+  check(same_cands(cand_log, e.cands), "null: consumer candidates");
+  check(count_notes(`MPF_NOTE_NULL) == 1, "null: one NULL notice");
+  check(live_hops(index, 0) == 0, "null: chain ended");
+endtask
+
+task automatic case_runahead_late();
+  slots_t slots_a;
+  slots_t slots_b;
+  slots_t slots_c;
+  expect_t e;
+  bit has_next;
+  logic [63:0] next_va;
+  logic next_ok;
+  logic [63:0] x = 64'h0000_2000_0104;
+  logic [63:0] y = 64'h0000_3000_0040;
+  start(8);
+  l2_latency_min = 40;
+  l2_latency_max = 40;
+  mem[x&~64'h7] = 64'h8000_0010_1234_5678;
+  mem[x+4] = 64'h0000_0000_4000_0000;
+  mem[y] = 64'h7fff_ffff_ffff_fff0;
+  slots_a.valid = 4'b1111;
+  slots_a.self_link = 4'b0000;
+  slots_a.alpha = {2'd3, 2'd2, 2'd1, 2'd0};
+  slots_a.beta = {48'h8, 48'h12_3456, 48'hffff_ffff_ffc0, 48'h1000};
+  slots_b.valid = 4'b0001;
+  slots_b.self_link = 4'b0000;
+  slots_b.alpha = '0;
+  slots_b.beta = '0;
+  slots_c.valid = 4'b0011;
+  slots_c.self_link = 4'b0000;
+  slots_c.alpha = {2'd0, 2'd0, 2'd3, 2'd0};
+  slots_c.beta = {48'd0, 48'd0, 48'd0, 48'h40};
+  e.note = -1;
+  ref_candidates(ref_value(mem_word(x), x[2:0], 3'd2), slots_a, 9'h012, 0, e, has_next, next_va,
+                 next_ok);
+  ref_candidates(ref_value(mem_word(x + 4), 3'd0, 3'd3), slots_b, 9'h013, 0, e, has_next, next_va,
+                 next_ok);
+  ref_candidates(ref_value(mem_word(y), 3'd0, 3'd3), slots_c, 9'h014, 0, e, has_next, next_va,
+                 next_ok);
+
+  // two run-ahead entries on one line, one on another
+  allocate(0, `MPF_ALLOC_RUNAHEAD, 9'h012, ctx_gen, x, 3'd2, slots_a);
+  allocate(1, `MPF_ALLOC_RUNAHEAD, 9'h013, ctx_gen, x + 4, 3'd3, slots_b);
+  idle(1);
+  allocate(0, `MPF_ALLOC_RUNAHEAD, 9'h014, ctx_gen, y, 3'd3, slots_c);
+  idle(1);
+  idle(4);
+
+  // the producer retires while its read is out
+  probe_valid = 2'b11;
+  probe_index[0] = 9'h012;
+  probe_line[0] = x[63:6];
+  probe_gen[0] = ctx_gen;
+  probe_index[1] = 9'h014;
+  probe_line[1] = y[63:6] + 1'b1;
+  probe_gen[1] = ctx_gen;
+  idle(1);
+  idle(150);
+  check(count_events(`MPF_CEVT_LATE, 9'h012) == 1, "runahead: late probe gives CEVT_LATE");
+  check(count_events(`MPF_CEVT_LATE, 9'h014) == 0, "runahead: probe of another line is not late");
+  check(count_events(`MPF_CEVT_WORD, 9'h012) == 1 && count_events(`MPF_CEVT_WORD, 9'h013
+        ) == 1 && count_events(`MPF_CEVT_WORD, 9'h014) == 1, "runahead: CEVT_WORD for each entry");
+  check(read_log.size() == 2, $sformatf(
+        "runahead: one value read per line (got %0d)", read_log.size()));
+  check(l2_read_log.size() == 2, "runahead: two L2 value reads");
+  check(same_cands(cand_log, e.cands), "runahead: size, sign and alpha * v + beta per slot");
+  check(cnt[`MPF_CNT_RUNAHEAD] == 3, "runahead: RUNAHEAD counts three allocations");
+  check(words_seen == 3, "runahead: three words delivered");
+  l2_latency_min = 20;
+  l2_latency_max = 40;
+endtask
+
+task automatic case_timeout();
+  slots_t slots;
+  expect_t e;
+  bit has_next;
+  logic [63:0] next_va;
+  logic next_ok;
+  logic [63:0] z = 64'h0000_4000_0000;
+  logic [63:0] w = 64'h0000_5000_0008;
+  start(8);
+  mem[z] = 64'h0000_0000_0000_1000;
+  mem[w] = 64'h0000_0000_0000_2000;
+  slots.valid = 4'b0001;
+  slots.self_link = 4'b0000;
+  slots.alpha = '0;
+  slots.beta = '0;
+  l2_hold_line = z[55:6];
+  l2_hold_cycles = 300;
+  allocate(0, `MPF_ALLOC_RUNAHEAD, 9'h020, ctx_gen, z, 3'd3, slots);
+  idle(1);
+  idle(280);
+  check(cnt[`MPF_CNT_DROP_TIMEOUT] == 1, "timeout: entry freed after CHASE_TIMEOUT");
+  idle(60);
+  check(words_seen == 1, "timeout: late answer delivered by the request unit");
+  check(cand_log.size() == 0, "timeout: late word discarded, no candidate");
+  check(count_events(`MPF_CEVT_WORD, 9'h020) == 0, "timeout: no CEVT_WORD for the late word");
+
+  // the entry is reused normally
+  e.note = -1;
+  ref_candidates(ref_value(mem_word(w), 3'd0, 3'd3), slots, 9'h021, 0, e, has_next, next_va,
+                 next_ok);
+  allocate(0, `MPF_ALLOC_RUNAHEAD, 9'h021, ctx_gen, w, 3'd3, slots);
+  idle(1);
+  idle(100);
+  check(same_cands(cand_log, e.cands), "timeout: reused entry produces its candidate");
+endtask
+
+task automatic case_context_switch();
+  slots_t slots;
+  int l2_before;
+  slots.valid = 4'b0001;
+  slots.self_link = 4'b0000;
+  slots.alpha = '0;
+  slots.beta = '0;
+  start(8);
+  l2_latency_min = 30;
+  l2_latency_max = 40;
+  for (int i = 0; i < 4; i++) mem[64'h0000_6000_0000+64'(i)*64'h1000] = 64'h7000_0000;
+  for (int i = 0; i < 4; i += 2) begin
+    allocate(0, `MPF_ALLOC_RUNAHEAD, 9'(i), ctx_gen, 64'h0000_6000_0000 + 64'(i) * 64'h1000, 3'd3,
+             slots);
+    allocate(1, `MPF_ALLOC_RUNAHEAD, 9'(i + 1), ctx_gen, 64'h0000_6000_0000 + 64'(i + 1) * 64'h1000,
+             3'd3, slots);
+    idle(1);
+  end
+  idle(12);
+  l2_before = l2_read_log.size();
+  ctx_switch = 1'b1;
+  ctx_gen = ctx_gen + 1'b1;
+  idle(1);
+  idle(100);
+  check(l2_before > 0, "switch: reads in flight at the switch");
+  check(words_seen == 0, "switch: no word for a cleared entry");
+  check(cand_log.size() == 0, "switch: no candidate after the switch");
+  check(count_events(`MPF_CEVT_WORD, 9'd0) == 0, "switch: no word event after the switch");
+  check(cnt[`MPF_CNT_DROP_RSP_UNMATCHED] == l2_read_log.size(),
+        "switch: stale answers discarded and counted");
+
+  // old generation dropped, new generation served
+  allocate(0, `MPF_ALLOC_RUNAHEAD, 9'h040, ctx_gen - 1'b1, 64'h0000_6000_0000, 3'd3, slots);
+  idle(1);
+  idle(5);
+  check(cnt[`MPF_CNT_DROP_STALE] >= 1 && read_log.size() == 4,
+        "switch: allocation of the old generation dropped");
+  // a line read before the switch is still in the filter, so a fresh line is used
+  mem[64'h0000_6000_8000] = 64'h7100_0000;
+  allocate(0, `MPF_ALLOC_RUNAHEAD, 9'h041, ctx_gen, 64'h0000_6000_8000, 3'd3, slots);
+  idle(1);
+  idle(100);
+  check(cand_log.size() == 1 && cand_log[0].va == 64'h7100_0000,
+        "switch: new generation chase completes");
+  l2_latency_min = 20;
+  l2_latency_max = 40;
+endtask
+
+task automatic run_cases();
+  $display("case list_walk");
+  case_list_walk();
+  $display("case cyclic_list");
+  case_cyclic_list();
+  $display("case null_list");
+  case_null_list();
+  $display("case runahead_late");
+  case_runahead_late();
+  $display("case timeout");
+  case_timeout();
+  $display("case context_switch");
+  case_context_switch();
+endtask

@@ -1,0 +1,89 @@
+`include "mpf_defs.vh"
+
+module mpf_chase_checker (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        ctx_switch,
+    input logic [                 3:0] state            [`MPF_CHASE_ENTRIES],
+    input logic                        m_vread_valid,
+    input logic [`MPF_CHASE_IDX_W-1:0] m_vread_owner,
+    input logic [`MPF_CHASE_GEN_W-1:0] m_vread_owner_gen,
+    input logic                        m_lread_valid,
+    input logic                        m_lread_ready,
+    input logic [`MPF_CHASE_IDX_W-1:0] m_lread_owner,
+    input logic [`MPF_CHASE_GEN_W-1:0] m_lread_owner_gen,
+    input logic                        s_word_valid,
+    input logic [`MPF_CHASE_IDX_W-1:0] s_word_owner,
+    input logic [`MPF_CHASE_GEN_W-1:0] s_word_owner_gen
+);
+
+  localparam logic [3:0] ST_FREE = 4'd0;
+  localparam logic [3:0] ST_SENDING = 4'd2;
+  localparam logic [3:0] ST_WAIT = 4'd5;
+  localparam logic [3:0] ST_READY = 4'd6;
+  localparam logic [3:0] ST_BUSY = 4'd7;
+
+  // cycles spent in one waiting state
+  int stay[`MPF_CHASE_ENTRIES];
+  logic [3:0] state_prev[`MPF_CHASE_ENTRIES];
+  logic [`MPF_CHASE_ENTRIES-1:0] overdue;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < `MPF_CHASE_ENTRIES; i++) begin
+      state_prev[i] <= state[i];
+      if (!rst_n || state[i] != state_prev[i]) stay[i] <= 0;
+      else stay[i] <= stay[i] + 1;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < `MPF_CHASE_ENTRIES; i++) begin
+      overdue[i] = state[i] == state_prev[i] && state[i] != ST_FREE &&
+          state[i] != ST_SENDING && state[i] != ST_BUSY && stay[i] >= `MPF_CHASE_TIMEOUT;
+    end
+  end
+
+  a_entry_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) overdue == '0);
+
+  // generation of each entry's read as it left
+  logic [`MPF_CHASE_GEN_W-1:0] read_gen[`MPF_CHASE_ENTRIES];
+  logic foreign_prev;
+  logic [`MPF_CHASE_IDX_W-1:0] foreign_owner_prev;
+
+  always_ff @(posedge clk) begin
+    if (m_vread_valid) read_gen[m_vread_owner] <= m_vread_owner_gen;
+    if (m_lread_valid && m_lread_ready) read_gen[m_lread_owner] <= m_lread_owner_gen;
+    foreign_prev <= rst_n && !ctx_switch && s_word_valid && state[s_word_owner] == ST_WAIT &&
+        s_word_owner_gen != read_gen[s_word_owner];
+    foreign_owner_prev <= s_word_owner;
+  end
+
+  a_word_own_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      foreign_prev |-> state[foreign_owner_prev] != ST_READY);
+
+  a_word_not_to_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_word_valid && state[s_word_owner] == ST_FREE |=> state[$past(
+      s_word_owner
+  )] != ST_READY);
+
+endmodule
+
+bind mpf_chase mpf_chase_checker u_mpf_chase_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctx_switch       (ctx_switch),
+    .state            (state_reg),
+    .m_vread_valid    (m_vread_valid),
+    .m_vread_owner    (m_vread_owner),
+    .m_vread_owner_gen(m_vread_owner_gen),
+    .m_lread_valid    (m_lread_valid),
+    .m_lread_ready    (m_lread_ready),
+    .m_lread_owner    (m_lread_owner),
+    .m_lread_owner_gen(m_lread_owner_gen),
+    .s_word_valid     (s_word_valid),
+    .s_word_owner     (s_word_owner),
+    .s_word_owner_gen (s_word_owner_gen)
+);
