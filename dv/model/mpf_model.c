@@ -128,6 +128,7 @@ static struct {
   uint64_t allowed_total;
   uint64_t allowed_matched;
   uint64_t optional;
+  int debug;
 } m;
 
 static const int alpha_of[4] = {1, 2, 4, 8};
@@ -146,8 +147,10 @@ static int younger(uint16_t a, uint16_t b) {
 // candidate store
 
 static uint64_t cand_key(int epoch, int type, uint64_t line, int pf_id) {
+  // The slot a consumer takes when several observations allocate in one op is not specified, so
+  // link candidates match on index and line. Stride ways are left out for the same reason.
   if (type == REQ_VREAD) pf_id = 0;
-  else if (!((pf_id >> 11) & 1)) pf_id &= 0xffc;
+  else pf_id &= 0xffc;
   uint64_t key = mix64(line) ^ ((uint64_t)(epoch & 0xffff) << 40 | (uint64_t)type << 32 | (uint64_t)pf_id);
   return mix64(key) | 1;
 }
@@ -551,6 +554,19 @@ static void link_op(const record_t *r, const verdict_t *v) {
   }
   if (v->conf) stride_notice(r, v, runahead, v->sure);
 
+  if (m.debug) {
+    printf("MODEL op cycle %llu hash 0x%04x va 0x%llx value 0x%llx stamp %d last_stamp %d applied %d pred %d%d%d%d conf %d\n",
+           (unsigned long long)m.cycle, r->hash, (unsigned long long)r->va, (unsigned long long)r->value, r->stamp,
+           e->stamp, applied_count, pred[0], pred[1], pred[2], pred[3], v->conf);
+    for (int k = 0; k < 4; k++)
+      if (e->slot[k].valid)
+        printf("MODEL   slot %d consumer 0x%04x q %d %d %d %d beta %lld %lld\n", k, e->slot[k].consumer, e->slot[k].q[0],
+               e->slot[k].q[1], e->slot[k].q[2], e->slot[k].q[3], (long long)e->slot[k].beta[0], (long long)e->slot[k].beta[1]);
+    for (int i = 0; i < applied_count; i++)
+      printf("MODEL   obs consumer 0x%04x va 0x%llx stamp %d\n", applied[i].consumer, (unsigned long long)applied[i].va,
+             applied[i].stamp);
+  }
+
   // direct candidates, one per line
   uint64_t self_line = 0;
   if (self >= 0) {
@@ -603,6 +619,7 @@ void mpf_model_reset(void) {
   m.d = 4;
   m.strict_stride = 1;
   m.stride_exact = 1;
+  m.debug = getenv("MPF_MODEL_DEBUG") != NULL;
   unl_reset();
 }
 
@@ -712,9 +729,9 @@ void mpf_model_group_end(void) {
     }
   }
 
-  for (int i = 0; i < m.rec_count; i++)
-    if (m.rec[i].obs.valid && m.rec[i].obs.hash != m.rec[i].hash) ob_insert(&m.rec[i].obs);
+  // an op sees the observations of older lanes of its own group, not of younger ones
   for (int i = 0; i < m.rec_count; i++) {
+    if (m.rec[i].obs.valid && m.rec[i].obs.hash != m.rec[i].hash) ob_insert(&m.rec[i].obs);
     verdict_t v = stride_step(&m.rec[i]);
     if (m.rec[i].is_int) link_op(&m.rec[i], &v);
   }

@@ -1,5 +1,7 @@
   // scoreboard
 
+  bit verbose = 1'b0;
+
   longint issued[3];
   longint issued_expected = 0;
   longint issued_allowed = 0;
@@ -64,6 +66,8 @@
     longint unsigned va;
     longint unsigned va_line;
 
+    if (verbose)
+      $display("REQ @%0d type %0d line 0x%0h tag %0d pf_id 0x%03h", cycle + 1, req_type, line, tag, pf_id);
     if (req_type > 2) begin
       fail($sformatf("request type %0d", req_type));
       return;
@@ -151,14 +155,16 @@
     if (!bogus && walk_live[id] && walk_vpn[id] == vpn) walk_live[id] = 1'b0;
   endfunction
 
+  // ready and valid outputs follow rst_n as it is now, because a transfer at the next edge
+  // would happen in reset
   function automatic void monitor_reset_levels();
-    if (!rst_sampled && !rst_n) begin
-      if (m_l2_req_valid === 1'b1 || m_tlb_req_valid === 1'b1) fail("valid output high in reset");
-      if (m_l2_rsp_ready === 1'b1 || m_tlb_rsp_ready === 1'b1 || s_apb_pready === 1'b1)
-        fail("ready output high in reset");
-    end
-    if (rst_sampled && (m_l2_rsp_ready !== 1'b1 || m_tlb_rsp_ready !== 1'b1))
+    if (!rst_n) begin
+      if (m_l2_req_valid !== 1'b0 || m_tlb_req_valid !== 1'b0) fail("valid output not low in reset");
+      if (m_l2_rsp_ready !== 1'b0 || m_tlb_rsp_ready !== 1'b0 || s_apb_pready !== 1'b0)
+        fail("ready output not low in reset");
+    end else if (m_l2_rsp_ready !== 1'b1 || m_tlb_rsp_ready !== 1'b1) begin
       fail("response ready not high outside reset");
+    end
   endfunction
 
   // end of test
@@ -174,6 +180,49 @@
       if (quiet > 0 && quiet % 100 == 0) note_progress();
     end
   endtask
+
+  string counter_name[`MPF_NUM_CNT] = '{
+      "DROP_RECORD",
+      "DROP_OB_EXPIRE",
+      "DROP_OB_PURGE",
+      "DROP_LINK_QUEUE",
+      "DROP_STRIDE_QUEUE",
+      "DROP_CHASE_FULL",
+      "DROP_QUEUE_VREAD",
+      "DROP_QUEUE_CHASE",
+      "DROP_QUEUE_DIRECT",
+      "DROP_QUEUE_STRIDE",
+      "DROP_STALE",
+      "DROP_DISABLED",
+      "DROP_NONCANON",
+      "DROP_NULL",
+      "DROP_CROSS",
+      "DROP_FAULT",
+      "DROP_PERM",
+      "DROP_MISSQ",
+      "DROP_XLAT_OFF",
+      "DROP_FILTER",
+      "DROP_L2_ERR",
+      "DROP_TIMEOUT",
+      "DROP_RSP_UNMATCHED",
+      "DROP_TLB_UNMATCHED",
+      "DROP_TLB_STALE",
+      "DROP_WITHDRAW",
+      "DROP_ORT_FULL",
+      "DROP_CHASE_EVT",
+      "ISSUE_PF_L2",
+      "ISSUE_PF_L1",
+      "ISSUE_VREAD",
+      "USEFUL_L1",
+      "USEFUL_L2",
+      "LOADS",
+      "RECORDS",
+      "OBS_RECOGNIZED",
+      "LINKS_ALLOCATED",
+      "RUNAHEAD",
+      "HOPS",
+      "WALKS"
+  };
 
   function automatic void expect_eq(string what, longint seen, longint expected);
     if (seen != expected) fail($sformatf("%s: seen %0d, expected %0d", what, seen, expected));
@@ -257,6 +306,12 @@
       fail($sformatf("%0d candidate drops counted for %0d lost candidates (%0d optional)", drops, missing,
                      optional));
 
+    begin
+      string list = "";
+      for (int i = 0; i < `MPF_NUM_CNT; i++)
+      if (counter_value[i] != 0) list = {list, $sformatf(" %s=%0d", counter_name[i], counter_value[i])};
+      $display("RESULT %s: counters%s", test_name, list);
+    end
     $display("RESULT %s: loads %0d records %0d issued l2 %0d l1 %0d vread %0d (expected %0d allowed %0d)",
              test_name, counter_value[`MPF_CNT_LOADS], counter_value[`MPF_CNT_RECORDS],
              issued[`MPF_REQ_PF_L2], issued[`MPF_REQ_PF_L1], issued[`MPF_REQ_VREAD], issued_expected,

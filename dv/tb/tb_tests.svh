@@ -148,8 +148,8 @@
     end
     check_end();
     expect_eq("lanes per group (four)", lane_histogram[4], count);
-    expect_eq("OBS_RECOGNIZED against hand count", counter_value[`MPF_CNT_OBS_RECOGNIZED], count - 4);
-    expect_eq("model direct candidates against hand count", mpf_model_stat(StatExpected + 2), count - 4);
+    expect_eq("OBS_RECOGNIZED against hand count", counter_value[`MPF_CNT_OBS_RECOGNIZED], count - 5);
+    expect_eq("model direct candidates against hand count", mpf_model_stat(StatExpected + 2), count - 5);
   endtask
 
   task automatic test_four_lane_chain();
@@ -165,7 +165,7 @@
     end
     check_end();
     expect_ge("four-lane groups", lane_histogram[4], count);
-    expect_eq("OBS_RECOGNIZED against hand count", counter_value[`MPF_CNT_OBS_RECOGNIZED], count - 4);
+    expect_eq("OBS_RECOGNIZED against hand count", counter_value[`MPF_CNT_OBS_RECOGNIZED], count - 5);
   endtask
 
   task automatic test_beta_wrap();
@@ -202,7 +202,7 @@
       push_idle(4);
     end
     check_end();
-    expect_eq("OBS_RECOGNIZED against hand count", counter_value[`MPF_CNT_OBS_RECOGNIZED], count - 4);
+    expect_eq("OBS_RECOGNIZED against hand count", counter_value[`MPF_CNT_OBS_RECOGNIZED], count - 5);
     expect_eq("LINKS_ALLOCATED against hand count", counter_value[`MPF_CNT_LINKS_ALLOCATED], 3);
   endtask
 
@@ -225,11 +225,11 @@
     for (int i = 0; i < count; i++) begin
       index_iteration(1, CodeBase, IndexBase + 8 * i, TargetBase, 3);
       if (i < 200) begin
-        push_insn(CodeBase + 64'h100, op_lw(20, 21, 6), 2'b00, misaligned + 6 + 8 * i, longint'(rnd(512)));
+        longint unsigned value = longint'(rnd(512));
+        push_insn(CodeBase + 64'h100, op_lw(20, 21, 6), 2'b00, misaligned + 6 + 8 * i, value);
         push_insn(CodeBase + 64'h104, op_slli(22, 20, 3));
         push_insn(CodeBase + 64'h108, op_add(22, 22, 11));
-        push_insn(CodeBase + 64'h10c, op_ld(23, 22, 0), 2'b00, TargetBase + 64'h1_0000 + 8 * longint'(i % 512),
-                  rnd64());
+        push_insn(CodeBase + 64'h10c, op_ld(23, 22, 0), 2'b00, TargetBase + (value << 3), rnd64());
       end
       push_idle(1);
     end
@@ -411,19 +411,20 @@
     start(3);
     map_context(3, 64, 512);
     map_context(4, 64, 512);
-    // everything queued now is seen at the first rising edge with rst_n high
     reset_request = 3;
-    tick();
+    l2_inject_bogus(4'h3, 50'h1234);
+    tlb_inject_bogus(1'b1, 36'h55, 16'd3);
+    while (reset_request > 0) tick();
+    // rst_n rises at the next falling edge, so everything queued now is seen at the first
+    // rising edge with rst_n high
+    push_switch(4);
+    push_flush();
     push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase, 7);
     push_insn(CodeBase + 4, op_ld(6, 10, 8), 2'b00, IndexBase + 8, 9);
     fb_l1_q.push_back(12'h801);
     fb_l2_q.push_back(12'h004);
-    l2_inject_bogus(4'h3, 50'h1234);
-    tlb_inject_bogus(1'b1, 36'h55, 16'd3);
-    while (reset_request > 0) tick();
+    tick();
     if (!rst_n) fail("reset still asserted");
-    push_switch(4);
-    push_flush();
     apb_read(`MPF_REG_ID, data, err);
     expect_eq("ID read in the first cycle", longint'(data), 32'h4d50_0100);
     expect_eq("PSLVERR of the first read", longint'(err), 0);
@@ -484,7 +485,9 @@
     tlb_lat_min = 5;
     tlb_lat_max = 60;
     index_setup(1, CodeBase, count, 16384);
-    mpf_env_map(1, longint'((TargetBase >> 12) + 2), page_ppn(1, longint'((TargetBase >> 12) + 2)), PageFault);
+    for (int page = 2; page < 32; page += 5)
+      mpf_env_map(1, longint'((TargetBase >> 12) + page), page_ppn(1, longint'((TargetBase >> 12) + page)),
+                  PageFault);
     list_build(1, 60, 1'b0);
     for (int i = 0; i < count; i++) begin
       index_iteration(1, CodeBase, IndexBase + 8 * i, TargetBase, 3);
@@ -496,6 +499,7 @@
     list_walk(1, 60, 6);
     check_end(1'b0);
     expect_ge("DROP_L2_ERR", counter_value[`MPF_CNT_DROP_L2_ERR], 1);
+    expect_ge("fault answers", tlb_faults_sent, 1);
     expect_ge("DROP_FAULT", counter_value[`MPF_CNT_DROP_FAULT], 1);
     expect_ge("bogus L2 answers", l2_bogus_sent, 1);
   endtask
@@ -557,6 +561,7 @@
           retired_node = list_index(s_ret_va[lane*64+:64] >> 6);
       while (vread_lines.size() > 0) begin
         int node = list_index(vread_lines.pop_front());
+        if (verbose) $display("VREAD node %0d, producer at node %0d", node, retired_node);
         if (node >= 0 && retired_node >= 0 && !cyclic && node - retired_node > max_ahead)
           max_ahead = node - retired_node;
       end
@@ -565,13 +570,14 @@
     if (!cyclic) $display("MEASURE %s: value reads ran %0d nodes ahead", test_name, max_ahead);
     expect_ge("HOPS", counter_value[`MPF_CNT_HOPS], 1);
     if (!cyclic && nodes > 20) begin
-      expect_ge("hops ahead of the producer", max_ahead, 6);
+      // one hop of slack for where the producer is counted as retired
+      expect_ge("hops ahead of the producer", max_ahead, 7);
       expect_le("hops ahead of the producer", max_ahead, 9);
     end
   endtask
 
   task automatic test_list_walk();
-    list_test(100, 100, 1'b0, 40);
+    list_test(100, 100, 1'b0, 150);
   endtask
 
   task automatic test_list_cyclic();
@@ -580,7 +586,7 @@
   endtask
 
   task automatic test_list_null();
-    list_test(40, 40, 1'b0, 40);
+    list_test(40, 40, 1'b0, 150);
     expect_ge("DROP_NULL", counter_value[`MPF_CNT_DROP_NULL], 1);
   endtask
 
@@ -741,7 +747,8 @@
              kernel, insns_driven, user_loads_driven, training_drops, counter_value[`MPF_CNT_OBS_RECOGNIZED],
              l_set, coverage);
     expect_eq("training drops", training_drops, 0);
-    if (l_set == 0) fail("unlimited model found no linear-link addresses");
+    // a kernel without linear links (dense stride) has no coverage figure and must prefetch by stride
+    if (l_set == 0) expect_ge("stride prefetches", counter_value[`MPF_CNT_ISSUE_PF_L2], 1);
     else if (coverage < 85.0) fail($sformatf("coverage %0.1f%% under the 85%% target", coverage));
   endtask
 

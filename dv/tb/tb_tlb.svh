@@ -91,7 +91,7 @@
       tlb_taken = 1'b1;
       if (tlb_current.bogus) tlb_bogus_sent++;
       else tlb_answers++;
-      if (m_tlb_rsp_fault) tlb_faults_sent++;
+      if (m_tlb_rsp_fault && !tlb_current.bogus && !tlb_current.before_reset) tlb_faults_sent++;
       if (tlb_current.before_reset) tlb_prereset_sent++;
       sb_walk_done(tlb_current.id, tlb_current.vpn, tlb_current.bogus);
     end

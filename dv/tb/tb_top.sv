@@ -221,6 +221,7 @@ module tb_top;
   initial begin
     int seed;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    verbose = $test$plusargs("VERBOSE");
     if ($value$plusargs("SEED=%d", seed)) rng_state = 64'h2545_f491_4f6c_dd1d ^ (64'(seed) << 17);
     mpf_env_clear(1);
     mpf_model_reset();
