@@ -253,10 +253,11 @@ the checker from ``m_vread`` and ``m_lread``) and never from FREE.
 Unit testbench
 --------------
 
-``dv/unit/chase/run.sh`` builds ``mpf_chase`` with ``mpf_req``, both
+``dv/unit/chase/run.sh`` (build folder ``$BUILD/chase``, default
+``build/chase``) builds ``mpf_chase`` with ``mpf_req``, both
 checkers, a translation stand-in with identity pages and the null and
 canonical checks, and an L2 model that answers value reads from a memory
-image after 20 to 40 cycles (fixed seed). Expected reads and candidates come
+image after 20 to 40 cycles unless a case says otherwise (fixed seed). Expected reads and candidates come
 from a reference of the chase rules in ``chase_ref.svh``. The script prints
 ``N passed, N failed`` last and exits non-zero on a failure.
 
@@ -284,3 +285,13 @@ from a reference of the chase rules in ``chase_ref.svh``. The script prints
    * - Context switch
      - Four reads in flight: no word, candidate or event after the switch,
        stale answers counted, old-generation allocation dropped.
+   * - L2 error and backpressure
+     - ``m_l2_req_ready`` random: four reads issued and counted, one answered
+       with an error ends its entry with ``L2_ERR``, the others complete.
+   * - Full tracker
+     - 34 allocations: 32 taken, two ``DROP_CHASE_FULL``, 16 reads in the
+       read table and 16 ``DROP_ORT_FULL`` notices, answered reads complete.
+   * - TLB flush
+     - Reads held in the output queue and at its input are withdrawn or
+       dropped with a notice and ``DROP_TLB_STALE``, every read is answered
+       once and nothing times out.

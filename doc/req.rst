@@ -194,7 +194,8 @@ Assertions
 
 ``rtl/sva/mpf_req_checker.sv`` is bound to every instance and checks that
 ``m_l2_req`` holds its payload until accepted except after a switch or flush,
-that the output queue neither overflows nor leaves a hole, that no line enters
+that the output queue neither overflows nor leaves a hole, that a request
+entering the queue shows ``m_l2_req_valid`` in the next cycle, that no line enters
 the queue twice within a 64-request window (kept by the checker itself), that
 nothing of an older context or TLB generation enters the queue, that no two
 live read-table entries share a line and that a live read has at most one

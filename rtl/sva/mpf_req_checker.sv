@@ -55,6 +55,9 @@ module mpf_req_checker (
   a_queue_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) m_l2_req_valid |-> q_valid[0]);
 
+  a_queue_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) push |=> m_l2_req_valid);
+
   a_queue_current_gen :
   assert property (@(posedge clk) disable iff (!rst_n)
       push |-> push_gen == ctx_gen && push_tgen == xlat_tgen);

@@ -323,6 +323,115 @@ task automatic case_context_switch();
   l2_latency_max = 40;
 endtask
 
+
+function automatic slots_t one_slot(input logic [47:0] beta);
+  slots_t s;
+  s.valid = 4'b0001;
+  s.self_link = 4'b0000;
+  s.alpha = '0;
+  s.beta = '0;
+  s.beta[0] = beta;
+  return s;
+endfunction
+
+function automatic logic [63:0] spread_addr(input int i);
+  return 64'h0000_7000_0000 + 64'(i) * 64'h1040 + 64'h8;
+endfunction
+
+task automatic case_error_backpressure();
+  slots_t slots = one_slot(48'h40);
+  expect_t e;
+  bit has_next;
+  logic [63:0] next_va;
+  logic next_ok;
+  start(8);
+  l2_ready_mode = 1;
+  e.note = -1;
+  for (int i = 0; i < 4; i++) begin
+    mem[spread_addr(i)] = 64'h0000_0000_0900_0000 + 64'(i) * 64'h100;
+    if (i != 2) begin
+      ref_candidates(mem_word(spread_addr(i)), slots, 9'(9'h060 + i), 0, e, has_next, next_va,
+                     next_ok);
+    end
+  end
+  l2_error_line = spread_addr(2) >> 6;
+  for (int i = 0; i < 4; i += 2) begin
+    allocate(0, `MPF_ALLOC_RUNAHEAD, 9'(9'h060 + i), ctx_gen, spread_addr(i), 3'd3, slots);
+    allocate(1, `MPF_ALLOC_RUNAHEAD, 9'(9'h061 + i), ctx_gen, spread_addr(i + 1), 3'd3, slots);
+    idle(1);
+  end
+  idle(200);
+  check(same_cands(cand_log, e.cands), "error: candidates of the good answers");
+  check(count_notes(`MPF_NOTE_L2_ERR) == 1 && cnt[`MPF_CNT_DROP_L2_ERR] == 1,
+        "error: one L2_ERR notice and count");
+  check(count_events(`MPF_CEVT_WORD, 9'h062) == 0 && count_events(`MPF_CEVT_WORD, 9'h063) == 1,
+        "error: no word event for the failed read");
+  check(words_seen == 3, "error: three words delivered");
+  check(l2_read_log.size() == 4 && cnt[`MPF_CNT_ISSUE_VREAD] == 4,
+        "error: four reads issued under backpressure and counted");
+endtask
+
+task automatic case_full_tracker();
+  slots_t slots = one_slot(48'h40);
+  expect_t e;
+  bit has_next;
+  logic [63:0] next_va;
+  logic next_ok;
+  start(8);
+  l2_latency_min = 150;
+  l2_latency_max = 150;
+  for (int i = 0; i < 34; i++) mem[spread_addr(i)] = 64'h0000_0000_0a00_0000 + 64'(i) * 64'h80;
+  for (int i = 0; i < 34; i += 2) begin
+    allocate(0, `MPF_ALLOC_RUNAHEAD, 9'(2 * i), ctx_gen, spread_addr(i), 3'd3, slots);
+    allocate(1, `MPF_ALLOC_RUNAHEAD, 9'(2 * i + 1), ctx_gen, spread_addr(i + 1), 3'd3, slots);
+    idle(1);
+  end
+  idle(60);
+  check(cnt[`MPF_CNT_RUNAHEAD] == 32 && cnt[`MPF_CNT_DROP_CHASE_FULL] == 2,
+        "full: 32 entries taken, two allocations dropped");
+  check(read_log.size() == 32, "full: one value read per entry");
+  check(l2_read_log.size() == 16 && cnt[`MPF_CNT_DROP_ORT_FULL] == 16,
+        "full: sixteen reads in the table, sixteen dropped");
+  check(count_notes(`MPF_NOTE_OTHER) == 16, "full: a notice for each dropped read");
+  idle(200);
+  e.note = -1;
+  foreach (l2_read_log[k]) begin
+    for (int i = 0; i < 34; i++) begin
+      if (spread_addr(i) >> 6 == 64'(l2_read_log[k])) begin
+        ref_candidates(mem_word(spread_addr(i)), slots, 9'((i % 2 == 0) ? 2 * i : 2 * i - 1), 0, e,
+                       has_next, next_va, next_ok);
+      end
+    end
+  end
+  check(words_seen == 16 && same_cands(cand_log, e.cands), $sformatf(
+        "full: answered reads complete (%0d words, %0d candidates)", words_seen, cand_log.size()));
+  check(cnt[`MPF_CNT_DROP_TIMEOUT] == 0, "full: no entry left to time out");
+endtask
+
+task automatic case_tlb_flush();
+  slots_t slots = one_slot(48'h40);
+  start(8);
+  l2_ready_mode = 2;
+  for (int i = 0; i < 4; i++) mem[spread_addr(i)] = 64'h0000_0000_0b00_0000 + 64'(i) * 64'h80;
+  for (int i = 0; i < 4; i += 2) begin
+    allocate(0, `MPF_ALLOC_RUNAHEAD, 9'(9'h080 + i), ctx_gen, spread_addr(i), 3'd3, slots);
+    allocate(1, `MPF_ALLOC_RUNAHEAD, 9'(9'h081 + i), ctx_gen, spread_addr(i + 1), 3'd3, slots);
+    idle(1);
+  end
+  idle(10);
+  xlat_flush = 1'b1;
+  xlat_tgen  = xlat_tgen + 1'b1;
+  idle(1);
+  l2_ready_mode = 0;
+  idle(300);
+  check(count_notes(`MPF_NOTE_OTHER) >= 2, "flush: queued reads withdrawn with a notice");
+  check(cnt[`MPF_CNT_DROP_TLB_STALE] == count_notes(`MPF_NOTE_OTHER),
+        "flush: each withdrawn or stale read counted as DROP_TLB_STALE");
+  check(count_notes(`MPF_NOTE_OTHER) + words_seen == 4, "flush: every read answered once");
+  check(cand_log.size() == words_seen, "flush: a candidate for each word");
+  check(cnt[`MPF_CNT_DROP_TIMEOUT] == 0, "flush: no entry left to time out");
+endtask
+
 task automatic run_cases();
   $display("case list_walk");
   case_list_walk();
@@ -336,4 +445,10 @@ task automatic run_cases();
   case_timeout();
   $display("case context_switch");
   case_context_switch();
+  $display("case error_backpressure");
+  case_error_backpressure();
+  $display("case full_tracker");
+  case_full_tracker();
+  $display("case tlb_flush");
+  case_tlb_flush();
 endtask

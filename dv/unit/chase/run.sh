@@ -2,12 +2,12 @@
 # builds and runs the chase unit testbench; the last line is "N passed, N failed"
 set -e
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build=${BUILD_DIR:-$root/build/chase}
+build=${BUILD:-$root/build}/chase
 mkdir -p "$build"
 
 # absolute paths, because verilator looks up relative file names in -I folders first
 if ! verilator --binary --assert --timing -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
-  --x-initial unique --x-assign unique -j 4 -CFLAGS -O1 \
+  --x-initial unique --x-assign unique -j 0 -CFLAGS -O1 \
   -I"$root/rtl" -I"$root/dv/unit/chase" \
   --top-module tb_chase -Mdir "$build/obj" \
   "$root/rtl/mpf_chase.v" "$root/rtl/mpf_chase_pick.v" "$root/rtl/mpf_chase_engine.v" \

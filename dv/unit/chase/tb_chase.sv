@@ -83,6 +83,9 @@ module tb_chase;
   logic [2:0] xreq_word;
   logic [`MPF_PF_ID_W-1:0] xreq_pf_id;
   logic [`MPF_GEN_W-1:0] xreq_gen;
+  logic [`MPF_TGEN_W-1:0] xreq_tgen;
+  logic xlat_flush;
+  logic [`MPF_TGEN_W-1:0] xlat_tgen;
   logic [`MPF_CHASE_IDX_W-1:0] xreq_owner;
   logic [`MPF_CHASE_GEN_W-1:0] xreq_owner_gen;
 
@@ -172,8 +175,8 @@ module tb_chase;
       .rst_n            (rst_n),
       .ctx_switch       (ctx_switch),
       .ctx_gen          (ctx_gen),
-      .xlat_flush       (1'b0),
-      .xlat_tgen        (4'd0),
+      .xlat_flush       (xlat_flush),
+      .xlat_tgen        (xlat_tgen),
       .s_xreq_valid     (xreq_valid),
       .s_xreq_ready     (xreq_ready),
       .s_xreq_type      (xreq_type),
@@ -182,7 +185,7 @@ module tb_chase;
       .s_xreq_word      (xreq_word),
       .s_xreq_pf_id     (xreq_pf_id),
       .s_xreq_gen       (xreq_gen),
-      .s_xreq_tgen      (4'd0),
+      .s_xreq_tgen      (xreq_tgen),
       .s_xreq_owner     (xreq_owner),
       .s_xreq_owner_gen (xreq_owner_gen),
       .s_lread_valid    (lread_valid),
@@ -288,6 +291,8 @@ module tb_chase;
   int l2_latency_max = 40;
   logic [49:0] l2_hold_line;
   int l2_hold_cycles;
+  logic [49:0] l2_error_line;
+  int l2_ready_mode;  // 0 always ready, 1 random, 2 never
   longint cycle = 0;
 
   always @(posedge clk) begin
@@ -360,17 +365,19 @@ module tb_chase;
         xreq_word = x.va[5:3];
         xreq_pf_id = x.pf_id;
         xreq_gen = x.gen;
+        xreq_tgen = xlat_tgen;
         xreq_owner = x.owner;
         xreq_owner_gen = x.owner_gen;
       end
     end
+    l2_req_ready = (l2_ready_mode == 0) || (l2_ready_mode == 1 && $urandom_range(1) == 1);
     l2_rsp_valid = 1'b0;
     for (int k = 0; k < rsp_q.size(); k++) begin
       if (rsp_q[k].due <= cycle) begin
         l2_rsp_valid = 1'b1;
         l2_rsp_tag   = rsp_q[k].tag;
         l2_rsp_line  = rsp_q[k].line;
-        l2_rsp_error = 1'b0;
+        l2_rsp_error = rsp_q[k].line == l2_error_line;
         for (int b = 0; b < 8; b++) begin
           l2_rsp_data[b*64+:64] = mem_word({8'd0, rsp_q[k].line, 3'(b), 3'd0});
         end
@@ -385,6 +392,7 @@ module tb_chase;
     alloc_valid = '0;
     probe_valid = '0;
     ctx_switch  = 1'b0;
+    xlat_flush  = 1'b0;
   endtask
 
   task automatic start(input int limit);
@@ -396,6 +404,11 @@ module tb_chase;
     xnote_valid = 1'b0;
     l2_rsp_valid = 1'b0;
     l2_req_ready = 1'b1;
+    l2_ready_mode = 0;
+    xlat_tgen = 4'd0;
+    l2_latency_min = 20;
+    l2_latency_max = 40;
+    l2_error_line = '1;
     l2_hold_line = '1;
     l2_hold_cycles = 0;
     read_q.delete();
