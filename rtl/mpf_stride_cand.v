@@ -1,0 +1,284 @@
+`include "mpf_defs.vh"
+
+module mpf_stride_cand #(
+    parameter integer SLOTS        = `MPF_STRIDE_CACHE_ENTRIES,
+    parameter integer SLOT_W       = 4,
+    parameter integer FIFO_DEPTH   = 4,
+    parameter integer FIFO_PTR_W   = 2,
+    parameter integer FIFO_COUNT_W = 3
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [`MPF_D_W-1:0] ctrl_d,
+
+    // confident records
+    input wire [                  `MPF_REC_LANES-1:0] s_valid,
+    input wire [        `MPF_REC_LANES*`MPF_VA_W-1:0] s_va,
+    input wire [    `MPF_REC_LANES*`MPF_STRIDE_W-1:0] s_stride,
+    input wire [           `MPF_REC_LANES*SLOT_W-1:0] s_slot,
+    input wire [      `MPF_REC_LANES*`MPF_HASH_W-1:0] s_hash,
+    input wire [`MPF_REC_LANES*`MPF_STRIDE_WAY_W-1:0] s_way,
+    input wire [       `MPF_REC_LANES*`MPF_GEN_W-1:0] s_gen,
+
+    output wire                    m_cand_valid,
+    output wire [   `MPF_VA_W-1:0] m_cand_va,
+    output wire                    m_cand_va_ok,
+    output wire [`MPF_PF_ID_W-1:0] m_cand_pf_id,
+    output wire [  `MPF_GEN_W-1:0] m_cand_gen,
+
+    // candidates lost to a full queue
+    output wire [1:0] m_drop_count
+);
+
+  localparam integer LANES = `MPF_REC_LANES;
+  localparam integer VA_W = `MPF_VA_W;
+  localparam integer STRIDE_W = `MPF_STRIDE_W;
+  localparam integer HASH_W = `MPF_HASH_W;
+  localparam integer WAY_W = `MPF_STRIDE_WAY_W;
+  localparam integer SET_W = `MPF_STRIDE_SET_W;
+  localparam integer GEN_W = `MPF_GEN_W;
+  localparam integer D_W = `MPF_D_W;
+  localparam integer PF_ID_W = `MPF_PF_ID_W;
+  localparam integer LINE_W = `MPF_VA_LINE_W;
+  localparam integer LINE_OFF_W = `MPF_LINE_OFF_W;
+  localparam integer PROD_W = STRIDE_W + D_W;
+  localparam integer ITEM_W = VA_W + 1 + PF_ID_W + GEN_W;
+  localparam [FIFO_COUNT_W-1:0] FIFO_SIZE = FIFO_DEPTH[FIFO_COUNT_W-1:0];
+
+  integer i;
+  integer k;
+
+  // registered request
+  reg [LANES-1:0] c1_valid_reg;
+  reg [LANES*VA_W-1:0] c1_va_reg;
+  reg [LANES*STRIDE_W-1:0] c1_stride_reg;
+  reg [LANES*SLOT_W-1:0] c1_slot_reg;
+  reg [LANES*HASH_W-1:0] c1_hash_reg;
+  reg [LANES*WAY_W-1:0] c1_way_reg;
+  reg [LANES*GEN_W-1:0] c1_gen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c1_valid_reg <= {LANES{1'b0}};
+    end else begin
+      c1_valid_reg <= s_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    c1_va_reg     <= s_va;
+    c1_stride_reg <= s_stride;
+    c1_slot_reg   <= s_slot;
+    c1_hash_reg   <= s_hash;
+    c1_way_reg    <= s_way;
+    c1_gen_reg    <= s_gen;
+  end
+
+  // distance times stride by shift and add
+  reg [LANES*PROD_W-1:0] c1_product;
+  reg [PROD_W-1:0] stride_ext;
+
+  always @* begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      stride_ext = {
+        {D_W{c1_stride_reg[i*STRIDE_W+STRIDE_W-1]}}, c1_stride_reg[i*STRIDE_W+:STRIDE_W]
+      };
+      c1_product[i*PROD_W+:PROD_W] = {PROD_W{1'b0}};
+      for (k = 0; k < D_W; k = k + 1) begin
+        if (ctrl_d[k]) begin
+          c1_product[i*PROD_W+:PROD_W] = c1_product[i*PROD_W+:PROD_W] + (stride_ext << k);
+        end
+      end
+    end
+  end
+
+  reg [LANES-1:0] c2_valid_reg;
+  reg [LANES*VA_W-1:0] c2_va_reg;
+  reg [LANES*PROD_W-1:0] c2_product_reg;
+  reg [LANES*SLOT_W-1:0] c2_slot_reg;
+  reg [LANES*HASH_W-1:0] c2_hash_reg;
+  reg [LANES*WAY_W-1:0] c2_way_reg;
+  reg [LANES*GEN_W-1:0] c2_gen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c2_valid_reg <= {LANES{1'b0}};
+    end else begin
+      c2_valid_reg <= c1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    c2_va_reg      <= c1_va_reg;
+    c2_product_reg <= c1_product;
+    c2_slot_reg    <= c1_slot_reg;
+    c2_hash_reg    <= c1_hash_reg;
+    c2_way_reg     <= c1_way_reg;
+    c2_gen_reg     <= c1_gen_reg;
+  end
+
+  // full-width address
+  reg [LANES*VA_W-1:0] c2_sum;
+  reg [LANES-1:0] c2_ok;
+  reg [VA_W-1:0] addend;
+  reg [VA_W-1:0] base;
+  reg [VA_W-1:0] sum;
+
+  always @* begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      base = c2_va_reg[i*VA_W+:VA_W];
+      addend = {
+        {(VA_W - PROD_W) {c2_product_reg[i*PROD_W+PROD_W-1]}}, c2_product_reg[i*PROD_W+:PROD_W]
+      };
+      sum = base + addend;
+      c2_sum[i*VA_W+:VA_W] = sum;
+      c2_ok[i] = !((base[VA_W-1] == addend[VA_W-1]) && (sum[VA_W-1] != base[VA_W-1]));
+    end
+  end
+
+  reg [LANES-1:0] c3_valid_reg;
+  reg [LANES*VA_W-1:0] c3_va_reg;
+  reg [LANES-1:0] c3_ok_reg;
+  reg [LANES*SLOT_W-1:0] c3_slot_reg;
+  reg [LANES*HASH_W-1:0] c3_hash_reg;
+  reg [LANES*WAY_W-1:0] c3_way_reg;
+  reg [LANES*GEN_W-1:0] c3_gen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c3_valid_reg <= {LANES{1'b0}};
+    end else begin
+      c3_valid_reg <= c2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    c3_va_reg   <= c2_sum;
+    c3_ok_reg   <= c2_ok;
+    c3_slot_reg <= c2_slot_reg;
+    c3_hash_reg <= c2_hash_reg;
+    c3_way_reg  <= c2_way_reg;
+    c3_gen_reg  <= c2_gen_reg;
+  end
+
+  // new-line check against the line last produced for the slot's entry
+  reg [SLOTS-1:0] line_valid_reg;
+  reg [LINE_W-1:0] line_reg[0:SLOTS-1];
+  reg [HASH_W-1:0] line_owner_reg[0:SLOTS-1];
+
+  reg [LANES-1:0] emit;
+  reg [LINE_W-1:0] line[0:LANES-1];
+  reg [SLOT_W-1:0] slot[0:LANES-1];
+  reg [HASH_W-1:0] hash[0:LANES-1];
+  reg same_entry;
+
+  always @* begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      line[i] = c3_va_reg[i*VA_W+LINE_OFF_W+:LINE_W];
+      slot[i] = c3_slot_reg[i*SLOT_W+:SLOT_W];
+      hash[i] = c3_hash_reg[i*HASH_W+:HASH_W];
+      emit[i] = c3_valid_reg[i] && !(line_valid_reg[slot[i]] &&
+          (line_owner_reg[slot[i]] == hash[i]) && (line_reg[slot[i]] == line[i]));
+    end
+    same_entry = c3_valid_reg[0] && (slot[1] == slot[0]) && (hash[1] == hash[0]);
+    if (same_entry) begin
+      emit[1] = c3_valid_reg[1] && (line[1] != line[0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line_valid_reg <= {SLOTS{1'b0}};
+    end else begin
+      for (i = 0; i < LANES; i = i + 1) begin
+        if (c3_valid_reg[i]) begin
+          line_valid_reg[slot[i]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (c3_valid_reg[i]) begin
+        line_reg[slot[i]] <= line[i];
+        line_owner_reg[slot[i]] <= hash[i];
+      end
+    end
+  end
+
+  // output queue, two in and one out per cycle
+  reg [ITEM_W-1:0] fifo_reg[0:FIFO_DEPTH-1];
+  reg [FIFO_PTR_W-1:0] fifo_head_reg;
+  reg [FIFO_PTR_W-1:0] fifo_tail_reg;
+  reg [FIFO_COUNT_W-1:0] fifo_count_reg;
+  reg [1:0] drop_count_reg;
+
+  wire fifo_pop;
+  reg [FIFO_COUNT_W-1:0] fifo_space;
+  reg [LANES-1:0] push;
+  reg [FIFO_PTR_W-1:0] push_ptr[0:LANES-1];
+  reg [ITEM_W-1:0] item[0:LANES-1];
+  reg [FIFO_COUNT_W-1:0] push_count;
+  reg [1:0] drop_count;
+
+  assign fifo_pop = (fifo_count_reg != {FIFO_COUNT_W{1'b0}});
+
+  always @* begin
+    fifo_space = FIFO_SIZE - fifo_count_reg + {{(FIFO_COUNT_W - 1) {1'b0}}, fifo_pop};
+    push_count = {FIFO_COUNT_W{1'b0}};
+    drop_count = 2'd0;
+    for (i = 0; i < LANES; i = i + 1) begin
+      item[i] = {
+        c3_va_reg[i*VA_W+:VA_W],
+        c3_ok_reg[i],
+        1'b0,
+        3'b000,
+        hash[i][SET_W-1:0],
+        c3_way_reg[i*WAY_W+:WAY_W],
+        c3_gen_reg[i*GEN_W+:GEN_W]
+      };
+      push_ptr[i] = fifo_tail_reg + push_count[FIFO_PTR_W-1:0];
+      push[i] = emit[i] && (push_count < fifo_space);
+      if (push[i]) begin
+        push_count = push_count + 1'b1;
+      end else if (emit[i]) begin
+        drop_count = drop_count + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_head_reg  <= {FIFO_PTR_W{1'b0}};
+      fifo_tail_reg  <= {FIFO_PTR_W{1'b0}};
+      fifo_count_reg <= {FIFO_COUNT_W{1'b0}};
+      drop_count_reg <= 2'd0;
+    end else begin
+      fifo_head_reg  <= fifo_head_reg + {{(FIFO_PTR_W - 1) {1'b0}}, fifo_pop};
+      fifo_tail_reg  <= fifo_tail_reg + push_count[FIFO_PTR_W-1:0];
+      fifo_count_reg <= fifo_count_reg + push_count - {{(FIFO_COUNT_W - 1) {1'b0}}, fifo_pop};
+      drop_count_reg <= drop_count;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (push[i]) begin
+        fifo_reg[push_ptr[i]] <= item[i];
+      end
+    end
+  end
+
+  wire [ITEM_W-1:0] head;
+
+  assign head = fifo_reg[fifo_head_reg];
+  assign m_cand_valid = fifo_pop;
+  assign m_cand_va = head[ITEM_W-1-:VA_W];
+  assign m_cand_va_ok = head[PF_ID_W+GEN_W];
+  assign m_cand_pf_id = head[GEN_W+:PF_ID_W];
+  assign m_cand_gen = head[GEN_W-1:0];
+  assign m_drop_count = drop_count_reg;
+
+endmodule
