@@ -344,7 +344,9 @@ The stride table has 256 entries, 64 sets of 4 ways, each with a 10-bit tag,
 the last VA (bits 47:0), a 24-bit signed stride and a 2-bit confidence ``Q``.
 Training runs in a 16-entry cache of recently used entries in front of the
 table. For a record with address ``a`` that finds its entry, ``S = a - last``.
-A difference outside the 24-bit signed range is a mismatch.
+A difference outside the 24-bit signed range is a mismatch, and such a
+difference is stored saturated (``0x7fffff`` or ``0x800000``), so it never
+matches later.
 
 * Match (``S == stride``): ``Q`` increments, saturating at 3.
 * Mismatch: ``Q`` decrements, saturating at 0, and ``stride = S`` unless ``Q``
@@ -360,7 +362,10 @@ applied in order.
 A stride-confident load that is not being run ahead produces one prefetch to
 the L2 at ``a + D * stride``, with ``D`` from ``LIMITS.D`` clamped by the
 accuracy monitor, and only when that line differs from the line produced for
-the previous instance of the load.
+the previous instance of the load. The last line is kept with the entry in the training
+cache, so an entry evicted and refilled may repeat its line once (the filter
+then drops it). ``CTRL.STRIDE_EN`` gates stride candidates at the checks
+only, so training and verdicts go on while it is clear.
 
 Link table
 ~~~~~~~~~~
@@ -657,12 +662,13 @@ counter indices and offsets are in ``registers.rst``.
    * - ``DROP_LINK_QUEUE``
      - Link op queue full.
    * - ``DROP_STRIDE_QUEUE``
-     - Stride miss queue full.
+     - A stride training record that finds no miss entry, including the
+       second of two records that miss on different PCs in one cycle.
    * - ``DROP_CHASE_FULL``
      - Chase allocation with no free entry.
    * - ``DROP_QUEUE_VREAD``, ``_CHASE``, ``_DIRECT``, ``_STRIDE``
      - Candidate queue of that source full (direct includes the link's own
-       candidate buffer).
+       candidate buffer, stride the stride table's own output queue).
    * - ``DROP_STALE``
      - Old context generation.
    * - ``DROP_DISABLED``

@@ -1,4 +1,4 @@
-UNIT_TESTS := test-unit-xlat test-unit-regs
+UNIT_TESTS := test-unit-xlat test-unit-regs test-unit-stride
 
 .PHONY: test-unit $(UNIT_TESTS)
 
@@ -10,3 +10,6 @@ test-unit-xlat:
 
 test-unit-regs:
 	$(MAKE) --no-print-directory -C dv/unit/regs BUILD=$(abspath $(BUILD))/regs
+
+test-unit-stride:
+	$(MAKE) --no-print-directory -C dv/unit/stride BUILD=$(abspath $(BUILD))/stride
