@@ -1,331 +1,350 @@
-  // scoreboard
+// scoreboard
 
-  bit verbose = 1'b0;
+bit verbose = 1'b0;
 
-  longint issued[3];
-  longint issued_expected = 0;
-  longint issued_allowed = 0;
-  longint issued_after_switch = 0;
-  longint withdrawals = 0;
-  longint walks_seen = 0;
-  longint filter_history[$];
-  longint ctx_events = 0;
+longint issued[3];
+longint issued_expected = 0;
+longint issued_allowed = 0;
+longint issued_after_switch = 0;
+longint withdrawals = 0;
+longint walks_seen = 0;
+longint filter_history[$];
+longint ctx_events = 0;
 
-  bit walk_live[2];
-  bit [35:0] walk_vpn[2];
+bit walk_live[2];
+bit [35:0] walk_vpn[2];
 
-  bit req_prev_valid = 1'b0;
-  bit req_prev_taken = 1'b0;
-  bit [65:0] req_prev_payload;
+bit req_prev_valid = 1'b0;
+bit req_prev_taken = 1'b0;
+bit [65:0] req_prev_payload;
 
-  // latency probe
-  longint probe_line = -1;
-  longint probe_latency = -1;
+// latency probe
+longint probe_line = -1;
+longint probe_latency = -1;
 
-  // callback for tests that follow value reads
-  longint vread_lines[$];
+// callback for tests that follow value reads
+longint vread_lines[$];
 
-  function automatic void sb_reset();
-    issued = '{default: 0};
-    issued_expected = 0;
-    issued_allowed = 0;
-    withdrawals = 0;
-    walks_seen = 0;
-    filter_history.delete();
-    walk_live = '{default: 0};
-    fb_l1_sent = 0;
-    fb_l2_sent = 0;
-    l2_bogus_sent = 0;
-    tlb_bogus_sent = 0;
-    l2_prereset_sent = 0;
-    tlb_prereset_sent = 0;
-    l2_mark_reset();
-    tlb_mark_reset();
-    mpf_model_reset();
-  endfunction
+function automatic void sb_reset();
+  issued = '{default: 0};
+  issued_expected = 0;
+  issued_allowed = 0;
+  withdrawals = 0;
+  walks_seen = 0;
+  filter_history.delete();
+  walk_live = '{default: 0};
+  fb_l1_sent = 0;
+  fb_l2_sent = 0;
+  l2_bogus_sent = 0;
+  tlb_bogus_sent = 0;
+  l2_prereset_sent = 0;
+  tlb_prereset_sent = 0;
+  l2_mark_reset();
+  tlb_mark_reset();
+  mpf_model_reset();
+endfunction
 
-  function automatic void sb_context_event();
-    // withdrawn entries entered the filter without issuing, so the window shrinks
-    repeat (`MPF_OUTQ_DEPTH) filter_history.push_back(-1);
-    while (filter_history.size() > FilterWindow) void'(filter_history.pop_front());
-    walk_live = '{default: 0};
-    ctx_events++;
-  endfunction
+function automatic void sb_context_event();
+  // withdrawn entries entered the filter without issuing, so the window shrinks
+  repeat (`MPF_OUTQ_DEPTH) filter_history.push_back(-1);
+  while (filter_history.size() > FilterWindow) void'(filter_history.pop_front());
+  walk_live = '{default: 0};
+  ctx_events++;
+endfunction
 
-  function automatic bit in_switch_window(int slack);
-    return cycle <= switch_cycle + slack;
-  endfunction
+function automatic bit in_switch_window(int slack);
+  return cycle <= switch_cycle + slack;
+endfunction
 
-  function automatic void sb_l2_request(bit [1:0] req_type, bit [49:0] line, bit [3:0] tag, bit [11:0] pf_id);
-    longint vpn;
-    int flags;
-    int found = 0;
-    int asid_used = cur_asid;
-    int min_epoch;
-    int result;
-    longint unsigned va;
-    longint unsigned va_line;
+function automatic void sb_l2_request(bit [1:0] req_type, bit [49:0] line, bit [3:0] tag,
+                                      bit [11:0] pf_id);
+  longint vpn;
+  int flags;
+  int found = 0;
+  int asid_used = cur_asid;
+  int min_epoch;
+  int result;
+  longint unsigned va;
+  longint unsigned va_line;
 
-    if (verbose)
-      $display("REQ @%0d type %0d line 0x%0h tag %0d pf_id 0x%03h", cycle + 1, req_type, line, tag, pf_id);
-    if (req_type > 2) begin
-      fail($sformatf("request type %0d", req_type));
-      return;
+  if (verbose)
+    $display(
+        "REQ @%0d type %0d line 0x%0h tag %0d pf_id 0x%03h", cycle + 1, req_type, line, tag, pf_id
+    );
+  if (req_type > 2) begin
+    fail($sformatf("request type %0d", req_type));
+    return;
+  end
+  issued[req_type]++;
+  if (cycle > switch_cycle + 2) issued_after_switch++;
+
+  // translated and permitted for the current ASID
+  found = mpf_env_reverse(cur_asid, longint'(line[49:6]), vpn, flags);
+  if (found == 0 && in_switch_window(2)) begin
+    found = mpf_env_reverse(prev_asid, longint'(line[49:6]), vpn, flags);
+    asid_used = prev_asid;
+  end
+  if (found == 0) begin
+    fail($sformatf("type %0d line 0x%0h is no page of ASID %0d", req_type, line, cur_asid));
+    return;
+  end
+  if ((flags & PageFault) != 0 || (flags & PageUser) != PageUser)
+    fail($sformatf(
+         "type %0d line 0x%0h on a page without R, U or C (flags 0x%0h)", req_type, line, flags));
+  if (!cur_xlat_en && cycle > xlat_change_cycle + 8)
+    fail($sformatf("type %0d line 0x%0h issued with translation disabled", req_type, line));
+
+  // a candidate of the model in the current context
+  va = sext48({vpn[35:0], line[5:0], 6'h0});
+  va_line = va >> 6;
+  min_epoch = mpf_model_epoch();
+  if (in_switch_window(2)) min_epoch--;
+  result = mpf_model_match(min_epoch, int'(req_type), va_line, int'(pf_id));
+  if (result == MatchExpected) issued_expected++;
+  else if (result == MatchAllowed) issued_allowed++;
+  else
+    fail($sformatf(
+         "no model candidate: type %0d va 0x%0h pf_id 0x%03h (ASID %0d)",
+         req_type,
+         va,
+         pf_id,
+         asid_used
+         ));
+
+  // no line twice in the filter window
+  foreach (filter_history[i])
+  if (filter_history[i] == longint'(line))
+    fail($sformatf("line 0x%0h repeated within %0d requests", line, filter_history.size() - i));
+  filter_history.push_back(longint'(line));
+  while (filter_history.size() > FilterWindow) void'(filter_history.pop_front());
+
+  // value read tags stay unique until answered
+  if (req_type == `MPF_REQ_VREAD) begin
+    foreach (l2_pending[i])
+    if (!l2_pending[i].bogus && !l2_pending[i].before_reset && l2_pending[i].tag == tag)
+      fail($sformatf("read tag %0d reused while outstanding", tag));
+    if (l2_presenting && !l2_taken && !l2_current.bogus && !l2_current.before_reset && l2_current.tag == tag)
+      fail($sformatf("read tag %0d reused while outstanding", tag));
+    vread_lines.push_back(longint'(va_line));
+  end
+  feedback_track(req_type, line, pf_id);
+endfunction
+
+// payload held until transfer, and withdrawn only after a switch or flush
+function automatic void sb_l2_payload(bit live);
+  bit [65:0] payload = {m_l2_req_type, m_l2_req_line, m_l2_req_tag, m_l2_req_pf_id};
+  if (live && req_prev_valid && !req_prev_taken) begin
+    bit event_window = cycle <= switch_cycle + 4 || cycle <= flush_cycle + 4;
+    if (!m_l2_req_valid) begin
+      withdrawals++;
+      if (!event_window) fail("m_l2_req_valid fell without a transfer");
+    end else if (payload != req_prev_payload && !event_window) begin
+      fail("m_l2_req payload changed before the transfer");
     end
-    issued[req_type]++;
-    if (cycle > switch_cycle + 2) issued_after_switch++;
+  end
+  if (live && m_l2_req_valid && probe_line >= 0 && probe_latency < 0 && m_l2_req_line == probe_line[49:0])
+    probe_latency = cycle - probe_drive_cycle;
+  req_prev_valid   = live && m_l2_req_valid;
+  req_prev_taken   = live && m_l2_req_valid && m_l2_req_ready;
+  req_prev_payload = payload;
+endfunction
 
-    // translated and permitted for the current ASID
-    found = mpf_env_reverse(cur_asid, longint'(line[49:6]), vpn, flags);
-    if (found == 0 && in_switch_window(2)) begin
-      found = mpf_env_reverse(prev_asid, longint'(line[49:6]), vpn, flags);
-      asid_used = prev_asid;
-    end
-    if (found == 0) begin
-      fail($sformatf("type %0d line 0x%0h is no page of ASID %0d", req_type, line, cur_asid));
-      return;
-    end
-    if ((flags & PageFault) != 0 || (flags & PageUser) != PageUser)
-      fail($sformatf("type %0d line 0x%0h on a page without R, U or C (flags 0x%0h)", req_type, line, flags));
-    if (!cur_xlat_en && cycle > xlat_change_cycle + 8)
-      fail($sformatf("type %0d line 0x%0h issued with translation disabled", req_type, line));
+function automatic void sb_walk(bit id, bit [35:0] vpn, bit [15:0] asid);
+  walks_seen++;
+  if (int'(asid) != cur_asid && !(in_switch_window(3) && int'(asid) == prev_asid))
+    fail($sformatf("walk for vpn 0x%0h with ASID %0d, current %0d", vpn, asid, cur_asid));
+  if (!cur_xlat_en && cycle > xlat_change_cycle + 8) fail("walk with translation disabled");
+  if (walk_live[id]) fail($sformatf("walk id %0d reused while outstanding", id));
+  if (walk_live[!id] && walk_vpn[!id] == vpn) fail($sformatf("two walks for vpn 0x%0h", vpn));
+  walk_live[id] = 1'b1;
+  walk_vpn[id]  = vpn;
+endfunction
 
-    // a candidate of the model in the current context
-    va = sext48({vpn[35:0], line[5:0], 6'h0});
-    va_line = va >> 6;
-    min_epoch = mpf_model_epoch();
-    if (in_switch_window(2)) min_epoch--;
-    result = mpf_model_match(min_epoch, int'(req_type), va_line, int'(pf_id));
-    if (result == MatchExpected) issued_expected++;
-    else if (result == MatchAllowed) issued_allowed++;
-    else
-      fail($sformatf("no model candidate: type %0d va 0x%0h pf_id 0x%03h (ASID %0d)", req_type, va, pf_id,
-                     asid_used));
+function automatic void sb_walk_done(bit id, bit [35:0] vpn, bit bogus);
+  if (!bogus && walk_live[id] && walk_vpn[id] == vpn) walk_live[id] = 1'b0;
+endfunction
 
-    // no line twice in the filter window
-    foreach (filter_history[i])
-    if (filter_history[i] == longint'(line))
-      fail($sformatf("line 0x%0h repeated within %0d requests", line, filter_history.size() - i));
-    filter_history.push_back(longint'(line));
-    while (filter_history.size() > FilterWindow) void'(filter_history.pop_front());
+// ready and valid outputs follow rst_n as it is now, because a transfer at the next edge
+// would happen in reset
+function automatic void monitor_reset_levels();
+  if (!rst_n) begin
+    if (m_l2_req_valid !== 1'b0 || m_tlb_req_valid !== 1'b0) fail("valid output not low in reset");
+    if (m_l2_rsp_ready !== 1'b0 || m_tlb_rsp_ready !== 1'b0 || s_apb_pready !== 1'b0)
+      fail("ready output not low in reset");
+  end else if (m_l2_rsp_ready !== 1'b1 || m_tlb_rsp_ready !== 1'b1) begin
+    fail("response ready not high outside reset");
+  end
+endfunction
 
-    // value read tags stay unique until answered
-    if (req_type == `MPF_REQ_VREAD) begin
-      foreach (l2_pending[i])
-      if (!l2_pending[i].bogus && !l2_pending[i].before_reset && l2_pending[i].tag == tag)
-        fail($sformatf("read tag %0d reused while outstanding", tag));
-      if (l2_presenting && !l2_taken && !l2_current.bogus && !l2_current.before_reset && l2_current.tag == tag)
-        fail($sformatf("read tag %0d reused while outstanding", tag));
-      vread_lines.push_back(longint'(va_line));
-    end
-    feedback_track(req_type, line, pf_id);
-  endfunction
+// end of test
 
-  // payload held until transfer, and withdrawn only after a switch or flush
-  function automatic void sb_l2_payload(bit live);
-    bit [65:0] payload = {m_l2_req_type, m_l2_req_line, m_l2_req_tag, m_l2_req_pf_id};
-    if (live && req_prev_valid && !req_prev_taken) begin
-      bit event_window = cycle <= switch_cycle + 4 || cycle <= flush_cycle + 4;
-      if (!m_l2_req_valid) begin
-        withdrawals++;
-        if (!event_window) fail("m_l2_req_valid fell without a transfer");
-      end else if (payload != req_prev_payload && !event_window) begin
-        fail("m_l2_req payload changed before the transfer");
-      end
-    end
-    if (live && m_l2_req_valid && probe_line >= 0 && probe_latency < 0 && m_l2_req_line == probe_line[49:0])
-      probe_latency = cycle - probe_drive_cycle;
-    req_prev_valid = live && m_l2_req_valid;
-    req_prev_taken = live && m_l2_req_valid && m_l2_req_ready;
-    req_prev_payload = payload;
-  endfunction
-
-  function automatic void sb_walk(bit id, bit [35:0] vpn, bit [15:0] asid);
-    walks_seen++;
-    if (int'(asid) != cur_asid && !(in_switch_window(3) && int'(asid) == prev_asid))
-      fail($sformatf("walk for vpn 0x%0h with ASID %0d, current %0d", vpn, asid, cur_asid));
-    if (!cur_xlat_en && cycle > xlat_change_cycle + 8) fail("walk with translation disabled");
-    if (walk_live[id]) fail($sformatf("walk id %0d reused while outstanding", id));
-    if (walk_live[!id] && walk_vpn[!id] == vpn) fail($sformatf("two walks for vpn 0x%0h", vpn));
-    walk_live[id] = 1'b1;
-    walk_vpn[id] = vpn;
-  endfunction
-
-  function automatic void sb_walk_done(bit id, bit [35:0] vpn, bit bogus);
-    if (!bogus && walk_live[id] && walk_vpn[id] == vpn) walk_live[id] = 1'b0;
-  endfunction
-
-  // ready and valid outputs follow rst_n as it is now, because a transfer at the next edge
-  // would happen in reset
-  function automatic void monitor_reset_levels();
-    if (!rst_n) begin
-      if (m_l2_req_valid !== 1'b0 || m_tlb_req_valid !== 1'b0) fail("valid output not low in reset");
-      if (m_l2_rsp_ready !== 1'b0 || m_tlb_rsp_ready !== 1'b0 || s_apb_pready !== 1'b0)
-        fail("ready output not low in reset");
-    end else if (m_l2_rsp_ready !== 1'b1 || m_tlb_rsp_ready !== 1'b1) begin
-      fail("response ready not high outside reset");
-    end
-  endfunction
-
-  // end of test
-
-  task automatic drain(int quiet_cycles = 400);
-    int quiet = 0;
-    while (quiet < quiet_cycles) begin
-      tick();
-      if (ret_q.size() == 0 && l2_outstanding() == 0 && tlb_outstanding() == 0 && !m_l2_req_valid &&
+task automatic drain(int quiet_cycles = 400);
+  int quiet = 0;
+  while (quiet < quiet_cycles) begin
+    tick();
+    if (ret_q.size() == 0 && l2_outstanding() == 0 && tlb_outstanding() == 0 && !m_l2_req_valid &&
           !m_tlb_req_valid && fb_l1_q.size() == 0 && fb_l2_q.size() == 0)
-        quiet++;
-      else quiet = 0;
-      if (quiet > 0 && quiet % 100 == 0) note_progress();
-    end
-  endtask
+      quiet++;
+    else quiet = 0;
+    if (quiet > 0 && quiet % 100 == 0) note_progress();
+  end
+endtask
 
-  string counter_name[`MPF_NUM_CNT] = '{
-      "DROP_RECORD",
-      "DROP_OB_EXPIRE",
-      "DROP_OB_PURGE",
-      "DROP_LINK_QUEUE",
-      "DROP_STRIDE_QUEUE",
-      "DROP_CHASE_FULL",
-      "DROP_QUEUE_VREAD",
-      "DROP_QUEUE_CHASE",
-      "DROP_QUEUE_DIRECT",
-      "DROP_QUEUE_STRIDE",
-      "DROP_STALE",
-      "DROP_DISABLED",
-      "DROP_NONCANON",
-      "DROP_NULL",
-      "DROP_CROSS",
-      "DROP_FAULT",
-      "DROP_PERM",
-      "DROP_MISSQ",
-      "DROP_XLAT_OFF",
-      "DROP_FILTER",
-      "DROP_L2_ERR",
-      "DROP_TIMEOUT",
-      "DROP_RSP_UNMATCHED",
-      "DROP_TLB_UNMATCHED",
-      "DROP_TLB_STALE",
-      "DROP_WITHDRAW",
-      "DROP_ORT_FULL",
-      "DROP_CHASE_EVT",
-      "ISSUE_PF_L2",
-      "ISSUE_PF_L1",
-      "ISSUE_VREAD",
-      "USEFUL_L1",
-      "USEFUL_L2",
-      "LOADS",
-      "RECORDS",
-      "OBS_RECOGNIZED",
-      "LINKS_ALLOCATED",
-      "RUNAHEAD",
-      "HOPS",
-      "WALKS"
+string counter_name[`MPF_NUM_CNT] = '{
+    "DROP_RECORD",
+    "DROP_OB_EXPIRE",
+    "DROP_OB_PURGE",
+    "DROP_LINK_QUEUE",
+    "DROP_STRIDE_QUEUE",
+    "DROP_CHASE_FULL",
+    "DROP_QUEUE_VREAD",
+    "DROP_QUEUE_CHASE",
+    "DROP_QUEUE_DIRECT",
+    "DROP_QUEUE_STRIDE",
+    "DROP_STALE",
+    "DROP_DISABLED",
+    "DROP_NONCANON",
+    "DROP_NULL",
+    "DROP_CROSS",
+    "DROP_FAULT",
+    "DROP_PERM",
+    "DROP_MISSQ",
+    "DROP_XLAT_OFF",
+    "DROP_FILTER",
+    "DROP_L2_ERR",
+    "DROP_TIMEOUT",
+    "DROP_RSP_UNMATCHED",
+    "DROP_TLB_UNMATCHED",
+    "DROP_TLB_STALE",
+    "DROP_WITHDRAW",
+    "DROP_ORT_FULL",
+    "DROP_CHASE_EVT",
+    "ISSUE_PF_L2",
+    "ISSUE_PF_L1",
+    "ISSUE_VREAD",
+    "USEFUL_L1",
+    "USEFUL_L2",
+    "LOADS",
+    "RECORDS",
+    "OBS_RECOGNIZED",
+    "LINKS_ALLOCATED",
+    "RUNAHEAD",
+    "HOPS",
+    "WALKS"
+};
+
+function automatic void expect_eq(string what, longint seen, longint expected);
+  if (seen != expected) fail($sformatf("%s: seen %0d, expected %0d", what, seen, expected));
+endfunction
+
+function automatic void expect_ge(string what, longint seen, longint bound);
+  if (seen < bound) fail($sformatf("%s: seen %0d, expected at least %0d", what, seen, bound));
+endfunction
+
+function automatic void expect_le(string what, longint seen, longint bound);
+  if (seen > bound) fail($sformatf("%s: seen %0d, expected at most %0d", what, seen, bound));
+endfunction
+
+function automatic longint candidate_drops();
+  longint total = 0;
+  int reasons[15] = '{
+      `MPF_CNT_DROP_QUEUE_VREAD,
+      `MPF_CNT_DROP_QUEUE_CHASE,
+      `MPF_CNT_DROP_QUEUE_DIRECT,
+      `MPF_CNT_DROP_QUEUE_STRIDE,
+      `MPF_CNT_DROP_STALE,
+      `MPF_CNT_DROP_DISABLED,
+      `MPF_CNT_DROP_NONCANON,
+      `MPF_CNT_DROP_NULL,
+      `MPF_CNT_DROP_CROSS,
+      `MPF_CNT_DROP_FAULT,
+      `MPF_CNT_DROP_PERM,
+      `MPF_CNT_DROP_MISSQ,
+      `MPF_CNT_DROP_XLAT_OFF,
+      `MPF_CNT_DROP_FILTER,
+      `MPF_CNT_DROP_TLB_STALE
   };
+  foreach (reasons[i]) total += counter_value[reasons[i]];
+  return total + counter_value[`MPF_CNT_DROP_WITHDRAW] + counter_value[`MPF_CNT_DROP_ORT_FULL];
+endfunction
 
-  function automatic void expect_eq(string what, longint seen, longint expected);
-    if (seen != expected) fail($sformatf("%s: seen %0d, expected %0d", what, seen, expected));
-  endfunction
+function automatic longint model_missing();
+  longint missing = 0;
+  for (int s = 0; s < 4; s++)
+  missing += mpf_model_stat(StatExpected + s) - mpf_model_stat(StatMatched + s);
+  return missing;
+endfunction
 
-  function automatic void expect_ge(string what, longint seen, longint bound);
-    if (seen < bound) fail($sformatf("%s: seen %0d, expected at least %0d", what, seen, bound));
-  endfunction
+// Reads the counters and compares them with the model and the scoreboard. With exact_training
+// the link counters must equal the model, which holds when no op or observation was lost.
+task automatic check_end(bit exact_training = 1'b1);
+  longint missing, drops, optional, lost_ops;
+  drain();
+  read_counters();
 
-  function automatic void expect_le(string what, longint seen, longint bound);
-    if (seen > bound) fail($sformatf("%s: seen %0d, expected at most %0d", what, seen, bound));
-  endfunction
+  expect_eq("LOADS", counter_value[`MPF_CNT_LOADS], mpf_model_counter(`MPF_CNT_LOADS));
+  expect_eq("RECORDS", counter_value[`MPF_CNT_RECORDS], mpf_model_counter(`MPF_CNT_RECORDS));
+  expect_eq("DROP_RECORD", counter_value[`MPF_CNT_DROP_RECORD], mpf_model_counter(
+            `MPF_CNT_DROP_RECORD));
+  expect_eq("ISSUE_PF_L2", counter_value[`MPF_CNT_ISSUE_PF_L2], issued[`MPF_REQ_PF_L2]);
+  expect_eq("ISSUE_PF_L1", counter_value[`MPF_CNT_ISSUE_PF_L1], issued[`MPF_REQ_PF_L1]);
+  expect_eq("ISSUE_VREAD", counter_value[`MPF_CNT_ISSUE_VREAD], issued[`MPF_REQ_VREAD]);
+  expect_eq("USEFUL_L1", counter_value[`MPF_CNT_USEFUL_L1], fb_l1_sent);
+  expect_eq("USEFUL_L2", counter_value[`MPF_CNT_USEFUL_L2], fb_l2_sent);
+  expect_eq("WALKS", counter_value[`MPF_CNT_WALKS], walks_seen);
+  expect_ge("DROP_RSP_UNMATCHED", counter_value[`MPF_CNT_DROP_RSP_UNMATCHED], l2_bogus_sent);
+  expect_ge("DROP_TLB_UNMATCHED", counter_value[`MPF_CNT_DROP_TLB_UNMATCHED], tlb_bogus_sent);
 
-  function automatic longint candidate_drops();
-    longint total = 0;
-    int reasons[15] = '{
-        `MPF_CNT_DROP_QUEUE_VREAD,
-        `MPF_CNT_DROP_QUEUE_CHASE,
-        `MPF_CNT_DROP_QUEUE_DIRECT,
-        `MPF_CNT_DROP_QUEUE_STRIDE,
-        `MPF_CNT_DROP_STALE,
-        `MPF_CNT_DROP_DISABLED,
-        `MPF_CNT_DROP_NONCANON,
-        `MPF_CNT_DROP_NULL,
-        `MPF_CNT_DROP_CROSS,
-        `MPF_CNT_DROP_FAULT,
-        `MPF_CNT_DROP_PERM,
-        `MPF_CNT_DROP_MISSQ,
-        `MPF_CNT_DROP_XLAT_OFF,
-        `MPF_CNT_DROP_FILTER,
-        `MPF_CNT_DROP_TLB_STALE
-    };
-    foreach (reasons[i]) total += counter_value[reasons[i]];
-    return total + counter_value[`MPF_CNT_DROP_WITHDRAW] + counter_value[`MPF_CNT_DROP_ORT_FULL];
-  endfunction
-
-  function automatic longint model_missing();
-    longint missing = 0;
-    for (int s = 0; s < 4; s++) missing += mpf_model_stat(StatExpected + s) - mpf_model_stat(StatMatched + s);
-    return missing;
-  endfunction
-
-  // Reads the counters and compares them with the model and the scoreboard. With exact_training
-  // the link counters must equal the model, which holds when no op or observation was lost.
-  task automatic check_end(bit exact_training = 1'b1);
-    longint missing, drops, optional, lost_ops;
-    drain();
-    read_counters();
-
-    expect_eq("LOADS", counter_value[`MPF_CNT_LOADS], mpf_model_counter(`MPF_CNT_LOADS));
-    expect_eq("RECORDS", counter_value[`MPF_CNT_RECORDS], mpf_model_counter(`MPF_CNT_RECORDS));
-    expect_eq("DROP_RECORD", counter_value[`MPF_CNT_DROP_RECORD], mpf_model_counter(`MPF_CNT_DROP_RECORD));
-    expect_eq("ISSUE_PF_L2", counter_value[`MPF_CNT_ISSUE_PF_L2], issued[`MPF_REQ_PF_L2]);
-    expect_eq("ISSUE_PF_L1", counter_value[`MPF_CNT_ISSUE_PF_L1], issued[`MPF_REQ_PF_L1]);
-    expect_eq("ISSUE_VREAD", counter_value[`MPF_CNT_ISSUE_VREAD], issued[`MPF_REQ_VREAD]);
-    expect_eq("USEFUL_L1", counter_value[`MPF_CNT_USEFUL_L1], fb_l1_sent);
-    expect_eq("USEFUL_L2", counter_value[`MPF_CNT_USEFUL_L2], fb_l2_sent);
-    expect_eq("WALKS", counter_value[`MPF_CNT_WALKS], walks_seen);
-    expect_ge("DROP_RSP_UNMATCHED", counter_value[`MPF_CNT_DROP_RSP_UNMATCHED], l2_bogus_sent);
-    expect_ge("DROP_TLB_UNMATCHED", counter_value[`MPF_CNT_DROP_TLB_UNMATCHED], tlb_bogus_sent);
-
-    lost_ops = counter_value[`MPF_CNT_DROP_LINK_QUEUE] + counter_value[`MPF_CNT_DROP_STRIDE_QUEUE] +
+  lost_ops = counter_value[`MPF_CNT_DROP_LINK_QUEUE] + counter_value[`MPF_CNT_DROP_STRIDE_QUEUE] +
         counter_value[`MPF_CNT_DROP_OB_EXPIRE] + mpf_model_counter(`MPF_CNT_DROP_OB_EXPIRE);
-    if (exact_training && lost_ops == 0) begin
-      expect_eq("OBS_RECOGNIZED", counter_value[`MPF_CNT_OBS_RECOGNIZED],
-                mpf_model_counter(`MPF_CNT_OBS_RECOGNIZED));
-      expect_eq("LINKS_ALLOCATED", counter_value[`MPF_CNT_LINKS_ALLOCATED],
-                mpf_model_counter(`MPF_CNT_LINKS_ALLOCATED));
-    end
+  if (exact_training && lost_ops == 0) begin
+    expect_eq("OBS_RECOGNIZED", counter_value[`MPF_CNT_OBS_RECOGNIZED], mpf_model_counter(
+              `MPF_CNT_OBS_RECOGNIZED));
+    expect_eq("LINKS_ALLOCATED", counter_value[`MPF_CNT_LINKS_ALLOCATED], mpf_model_counter(
+              `MPF_CNT_LINKS_ALLOCATED));
+  end
 
-    // every expected candidate issued or dropped with a counted reason
-    missing = model_missing();
-    drops = candidate_drops();
-    optional = mpf_model_stat(StatOptional);
-    if (missing > drops + 4 * counter_value[`MPF_CNT_DROP_LINK_QUEUE] +
+  // every expected candidate issued or dropped with a counted reason
+  missing = model_missing();
+  drops = candidate_drops();
+  optional = mpf_model_stat(StatOptional);
+  if (missing > drops + 4 * counter_value[`MPF_CNT_DROP_LINK_QUEUE] +
                   counter_value[`MPF_CNT_DROP_STRIDE_QUEUE]) begin
-      fail($sformatf("%0d expected candidates neither issued nor counted (drops %0d)", missing, drops));
-      mpf_model_dump_missing(12);
-    end
-    if (drops > missing + optional)
-      fail($sformatf("%0d candidate drops counted for %0d lost candidates (%0d optional)", drops, missing,
-                     optional));
+    fail($sformatf("%0d expected candidates neither issued nor counted (drops %0d)", missing, drops
+         ));
+    mpf_model_dump_missing(12);
+  end
+  if (drops > missing + optional)
+    fail($sformatf(
+         "%0d candidate drops counted for %0d lost candidates (%0d optional)",
+         drops,
+         missing,
+         optional
+         ));
 
-    begin
-      string list = "";
-      for (int i = 0; i < `MPF_NUM_CNT; i++)
-      if (counter_value[i] != 0) list = {list, $sformatf(" %s=%0d", counter_name[i], counter_value[i])};
-      $display("RESULT %s: counters%s", test_name, list);
-    end
-    $display("RESULT %s: loads %0d records %0d issued l2 %0d l1 %0d vread %0d (expected %0d allowed %0d)",
-             test_name, counter_value[`MPF_CNT_LOADS], counter_value[`MPF_CNT_RECORDS],
-             issued[`MPF_REQ_PF_L2], issued[`MPF_REQ_PF_L1], issued[`MPF_REQ_VREAD], issued_expected,
-             issued_allowed);
-    $display("RESULT %s: model expected %0d missing %0d, counted drops %0d, walks %0d, recognized %0d/%0d",
-             test_name, mpf_model_stat(StatExpected) + mpf_model_stat(StatExpected + 1) +
-             mpf_model_stat(StatExpected + 2) + mpf_model_stat(StatExpected + 3), missing, drops, walks_seen,
-             counter_value[`MPF_CNT_OBS_RECOGNIZED], mpf_model_counter(`MPF_CNT_OBS_RECOGNIZED));
-  endtask
+  begin
+    string list = "";
+    for (int i = 0; i < `MPF_NUM_CNT; i++)
+    if (counter_value[i] != 0)
+      list = {list, $sformatf(" %s=%0d", counter_name[i], counter_value[i])};
+    $display("RESULT %s: counters%s", test_name, list);
+  end
+  $display(
+      "RESULT %s: loads %0d records %0d issued l2 %0d l1 %0d vread %0d (expected %0d allowed %0d)",
+      test_name, counter_value[`MPF_CNT_LOADS], counter_value[`MPF_CNT_RECORDS],
+      issued[`MPF_REQ_PF_L2], issued[`MPF_REQ_PF_L1], issued[`MPF_REQ_VREAD], issued_expected,
+      issued_allowed);
+  $display(
+      "RESULT %s: model expected %0d missing %0d, counted drops %0d, walks %0d, recognized %0d/%0d",
+      test_name, mpf_model_stat(StatExpected) + mpf_model_stat(StatExpected + 1) + mpf_model_stat(
+      StatExpected + 2) + mpf_model_stat(StatExpected + 3), missing, drops, walks_seen,
+      counter_value[`MPF_CNT_OBS_RECOGNIZED], mpf_model_counter(`MPF_CNT_OBS_RECOGNIZED));
+endtask
 
-  function automatic void finish_test();
-    if (test_done) return;
-    test_done = 1'b1;
-    if (errors == 0) $display("PASS %s", test_name);
-    else $display("FAIL %s (%0d errors)", test_name, errors);
-    $finish;
-  endfunction
+function automatic void finish_test();
+  if (test_done) return;
+  test_done = 1'b1;
+  if (errors == 0) $display("PASS %s", test_name);
+  else $display("FAIL %s (%0d errors)", test_name, errors);
+  $finish;
+endfunction

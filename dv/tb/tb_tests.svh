@@ -1,957 +1,969 @@
-  // test library
+// test library
 
-  localparam int CtrlEn = 1 << `MPF_CTRL_EN;
-  localparam int CtrlStride = 1 << `MPF_CTRL_STRIDE_EN;
-  localparam int CtrlDirect = 1 << `MPF_CTRL_DIRECT_EN;
-  localparam int CtrlRunahead = 1 << `MPF_CTRL_RUNAHEAD_EN;
-  localparam int CtrlHop = 1 << `MPF_CTRL_HOP_EN;
-  localparam int CtrlL1 = 1 << `MPF_CTRL_L1_EN;
-  localparam int CtrlDirectOnly = CtrlEn | CtrlDirect | CtrlL1;
-  localparam int CtrlNoChase = CtrlEn | CtrlStride | CtrlDirect | CtrlL1;
+localparam int CtrlEn = 1 << `MPF_CTRL_EN;
+localparam int CtrlStride = 1 << `MPF_CTRL_STRIDE_EN;
+localparam int CtrlDirect = 1 << `MPF_CTRL_DIRECT_EN;
+localparam int CtrlRunahead = 1 << `MPF_CTRL_RUNAHEAD_EN;
+localparam int CtrlHop = 1 << `MPF_CTRL_HOP_EN;
+localparam int CtrlL1 = 1 << `MPF_CTRL_L1_EN;
+localparam int CtrlDirectOnly = CtrlEn | CtrlDirect | CtrlL1;
+localparam int CtrlNoChase = CtrlEn | CtrlStride | CtrlDirect | CtrlL1;
 
-  localparam longint unsigned IndexBase = 64'h0000_0010_0000_0000;
-  localparam longint unsigned TargetBase = 64'h0000_0010_4000_0000;
-  localparam longint unsigned PoolBase = 64'h0000_0010_8000_0000;
-  localparam longint unsigned CodeBase = 64'h0000_0000_0001_0000;
+localparam longint unsigned IndexBase = 64'h0000_0010_0000_0000;
+localparam longint unsigned TargetBase = 64'h0000_0010_4000_0000;
+localparam longint unsigned PoolBase = 64'h0000_0010_8000_0000;
+localparam longint unsigned CodeBase = 64'h0000_0000_0001_0000;
 
-  // setup
+// setup
 
-  task automatic start(int asid = 1);
-    cur_asid = asid;
-    prev_asid = asid;
-    cur_xlat_en = 1'b1;
-    reset_request = 4;
-    tick(8);
-  endtask
+task automatic start(int asid = 1);
+  cur_asid = asid;
+  prev_asid = asid;
+  cur_xlat_en = 1'b1;
+  reset_request = 4;
+  tick(8);
+endtask
 
-  task automatic configure(int ctrl, int d = 4, int k_max = 16, int hop_limit = 8, bit strict_stride = 1'b1);
-    apb_write_ok(`MPF_REG_CTRL, 32'(ctrl));
-    apb_write_ok(`MPF_REG_LIMITS, 32'((hop_limit << 16) | (d << 8) | k_max));
-    mpf_model_config(ctrl, d, int'(strict_stride));
-  endtask
+task automatic configure(int ctrl, int d = 4, int k_max = 16, int hop_limit = 8,
+                         bit strict_stride = 1'b1);
+  apb_write_ok(`MPF_REG_CTRL, 32'(ctrl));
+  apb_write_ok(`MPF_REG_LIMITS, 32'((hop_limit << 16) | (d << 8) | k_max));
+  mpf_model_config(ctrl, d, int'(strict_stride));
+endtask
 
-  function automatic void map_region(int asid, longint unsigned va, longint unsigned bytes, int flags = PageUser);
-    for (longint unsigned vpn = va >> 12; vpn <= (va + bytes - 1) >> 12; vpn++)
-      mpf_env_map(asid, longint'(vpn), page_ppn(asid, longint'(vpn)), flags);
-  endfunction
+function automatic void map_region(int asid, longint unsigned va, longint unsigned bytes,
+                                   int flags = PageUser);
+  for (longint unsigned vpn = va >> 12; vpn <= (va + bytes - 1) >> 12; vpn++)
+  mpf_env_map(asid, longint'(vpn), page_ppn(asid, longint'(vpn)), flags);
+endfunction
 
-  function automatic void poke(int asid, longint unsigned va, longint unsigned data);
-    void'(mpf_env_write_va(asid, longint'(va), longint'(data)));
-  endfunction
+function automatic void poke(int asid, longint unsigned va, longint unsigned data);
+  void'(mpf_env_write_va(asid, longint'(va), longint'(data)));
+endfunction
 
-  function automatic longint unsigned peek(int asid, longint unsigned va);
-    longint ppn;
-    int flags;
-    if (mpf_env_walk(asid, longint'(va[47:12]), ppn, flags) == 0) return 0;
-    return longint'(mpf_env_read64((ppn << 12) | longint'(va[11:0] & 12'hff8)));
-  endfunction
+function automatic longint unsigned peek(int asid, longint unsigned va);
+  longint ppn;
+  int flags;
+  if (mpf_env_walk(asid, longint'(va[47:12]), ppn, flags) == 0) return 0;
+  return longint'(mpf_env_read64((ppn << 12) | longint'(va[11:0] & 12'hff8)));
+endfunction
 
-  function automatic longint pa_line_of(int asid, longint unsigned va);
-    longint ppn;
-    int flags;
-    void'(mpf_env_walk(asid, longint'(va[47:12]), ppn, flags));
-    return (ppn << 6) | longint'(va[11:6]);
-  endfunction
+function automatic longint pa_line_of(int asid, longint unsigned va);
+  longint ppn;
+  int flags;
+  void'(mpf_env_walk(asid, longint'(va[47:12]), ppn, flags));
+  return (ppn << 6) | longint'(va[11:6]);
+endfunction
 
-  // index loop: ld x5 <- index[i]; x6 = (x5 << shift) + x11; ld x7 <- target[x6]
-  longint unsigned loop_pc = CodeBase;
+// index loop: ld x5 <- index[i]; x6 = (x5 << shift) + x11; ld x7 <- target[x6]
+longint unsigned loop_pc = CodeBase;
 
-  function automatic void index_iteration(int asid, longint unsigned pc, longint unsigned index_va,
-                                          longint unsigned base, int shift, bit one_group = 1'b0);
-    longint unsigned index = peek(asid, index_va);
-    longint unsigned target = base + (index << shift);
-    push_insn(pc, op_ld(5, 10, 0), 2'b00, index_va, index);
-    push_insn(pc + 4, op_slli(6, 5, shift));
-    push_insn(pc + 8, op_add(6, 6, 11));
-    push_insn(pc + 12, op_ld(7, 6, 0), 2'b00, target, peek(asid, target));
-    if (one_group) push_break();
-    push_insn(pc + 16, op_addi(10, 10, 8));
-    push_insn(pc + 20, op_bne(10, 12));
-  endfunction
+function automatic void index_iteration(int asid, longint unsigned pc, longint unsigned index_va,
+                                        longint unsigned base, int shift, bit one_group = 1'b0);
+  longint unsigned index = peek(asid, index_va);
+  longint unsigned target = base + (index << shift);
+  push_insn(pc, op_ld(5, 10, 0), 2'b00, index_va, index);
+  push_insn(pc + 4, op_slli(6, 5, shift));
+  push_insn(pc + 8, op_add(6, 6, 11));
+  push_insn(pc + 12, op_ld(7, 6, 0), 2'b00, target, peek(asid, target));
+  if (one_group) push_break();
+  push_insn(pc + 16, op_addi(10, 10, 8));
+  push_insn(pc + 20, op_bne(10, 12));
+endfunction
 
-  function automatic void index_setup(int asid, longint unsigned pc, int count, int span, int shift = 3,
-                                      longint unsigned index_base = IndexBase,
-                                      longint unsigned target_base = TargetBase);
-    map_region(asid, index_base, longint'(count) * 8 + 4096);
-    map_region(asid, target_base, (longint'(span) << shift) + 4096);
-    for (int i = 0; i < count; i++) poke(asid, index_base + 8 * i, longint'(rnd(span)));
-    push_insn(pc - 8, op_lui(10, 0));
-    push_insn(pc - 4, op_lui(11, 0));
-  endfunction
+function automatic void index_setup(int asid, longint unsigned pc, int count, int span,
+                                    int shift = 3, longint unsigned index_base = IndexBase,
+                                    longint unsigned target_base = TargetBase);
+  map_region(asid, index_base, longint'(count) * 8 + 4096);
+  map_region(asid, target_base, (longint'(span) << shift) + 4096);
+  for (int i = 0; i < count; i++) poke(asid, index_base + 8 * i, longint'(rnd(span)));
+  push_insn(pc - 8, op_lui(10, 0));
+  push_insn(pc - 4, op_lui(11, 0));
+endfunction
 
-  function automatic void index_loop(int asid, longint unsigned pc, int first, int count, int idle = 0,
-                                     longint unsigned index_base = IndexBase,
-                                     longint unsigned target_base = TargetBase, int shift = 3);
-    for (int i = first; i < first + count; i++) begin
-      index_iteration(asid, pc, index_base + 8 * i, target_base, shift);
-      push_idle(idle);
+function automatic void index_loop(int asid, longint unsigned pc, int first, int count,
+                                   int idle = 0, longint unsigned index_base = IndexBase,
+                                   longint unsigned target_base = TargetBase, int shift = 3);
+  for (int i = first; i < first + count; i++) begin
+    index_iteration(asid, pc, index_base + 8 * i, target_base, shift);
+    push_idle(idle);
+  end
+endfunction
+
+// linked list: 16-byte nodes, next at +0 and value at +8, one node per line
+longint unsigned list_node[$];
+
+function automatic void list_build(int asid, int nodes, bit cyclic,
+                                   longint unsigned base = PoolBase);
+  int order[$];
+  map_region(asid, base, longint'(nodes) * 256 + 4096);
+  for (int i = 0; i < nodes; i++) order.push_back(i);
+  order.shuffle();
+  list_node.delete();
+  for (int i = 0; i < nodes; i++)
+  list_node.push_back(base + 256 * longint'(order[i]) + 64 * longint'(rnd(4)));
+  for (int i = 0; i < nodes; i++) begin
+    longint unsigned next = i + 1 < nodes ? list_node[i+1] : (cyclic ? list_node[0] : 0);
+    poke(asid, list_node[i], next);
+    poke(asid, list_node[i] + 8, rnd64());
+  end
+endfunction
+
+function automatic void list_walk(int asid, int steps, int idle,
+                                  longint unsigned pc = CodeBase + 64'h400);
+  int nodes = list_node.size();
+  push_insn(pc - 4, op_lui(10, 0));
+  for (int i = 0; i < steps; i++) begin
+    longint unsigned node = list_node[i%nodes];
+    longint unsigned next = peek(asid, node);
+    push_insn(pc, op_ld(11, 10, 8), 2'b00, node + 8, peek(asid, node + 8));
+    push_insn(pc + 4, op_ld(10, 10, 0), 2'b00, node, next);
+    push_insn(pc + 8, op_bne(10, 0));
+    push_idle(idle);
+    if (next == 0) break;
+  end
+endfunction
+
+function automatic int list_index(longint unsigned va_line);
+  foreach (list_node[i]) if (list_node[i] >> 6 == va_line) return i;
+  return -1;
+endfunction
+
+task automatic wait_retired();
+  while (ret_q.size() > 0) tick();
+endtask
+
+// directed tests
+
+task automatic test_same_cycle_raw();
+  int count = 40;
+  start();
+  configure(CtrlNoChase);
+  map_region(1, PoolBase, 64'h40000);
+  map_region(1, IndexBase, 64'h1000);
+  push_insn(CodeBase - 4, op_lui(10, 0));
+  for (int i = 0; i < count; i++) begin
+    longint unsigned pointer = PoolBase + 64'h400 * longint'(i) + 64'h40 * longint'(rnd(8));
+    push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase + 8 * i, pointer);
+    push_insn(CodeBase + 4, op_addi(6, 5, 16));
+    push_insn(CodeBase + 8, op_ld(7, 6, 0), 2'b00, pointer + 16, rnd64());
+    push_insn(CodeBase + 12, op_addi(10, 10, 8));
+    push_break();
+    push_idle(3);
+  end
+  check_end();
+  expect_eq("lanes per group (four)", lane_histogram[4], count);
+  expect_eq("OBS_RECOGNIZED against hand count", counter_value[`MPF_CNT_OBS_RECOGNIZED], count - 5);
+  expect_eq("model direct candidates against hand count", mpf_model_stat(StatExpected + 2),
+            count - 5);
+endtask
+
+task automatic test_four_lane_chain();
+  int count = 60;
+  start();
+  configure(CtrlNoChase);
+  index_setup(1, CodeBase, count, 4096);
+  map_region(1, PoolBase, 4096);
+  push_insn(CodeBase - 12, op_ld(11, 13, 0), 2'b00, PoolBase, TargetBase);
+  for (int i = 0; i < count; i++) begin
+    index_iteration(1, CodeBase, IndexBase + 8 * i, TargetBase, 3, 1'b1);
+    push_idle(2);
+  end
+  check_end();
+  expect_ge("four-lane groups", lane_histogram[4], count);
+  expect_eq("OBS_RECOGNIZED against hand count", counter_value[`MPF_CNT_OBS_RECOGNIZED], count - 5);
+endtask
+
+task automatic test_beta_wrap();
+  int count = 40;
+  longint unsigned c1 = 64'h0000_0000_4000_0000;
+  longint unsigned c2 = 64'h0000_0000_4010_0000;
+  longint unsigned c3 = 64'h0000_7fff_f000_0000;
+  start();
+  configure(CtrlDirectOnly);
+  map_region(1, IndexBase, 64'h3000);
+  map_region(1, c1, count * 4096 + 4096);
+  map_region(1, c2, count * 4096 + 4096);
+  map_region(1, c3 - count * 4096, count * 4096 + 4096);
+  push_insn(CodeBase - 16, op_lui(10, 0));
+  push_insn(CodeBase - 12, op_lui(11, 0));
+  push_insn(CodeBase - 8, op_lui(12, 0));
+  push_insn(CodeBase - 4, op_lui(17, 0));
+  for (int i = 0; i < count; i++) begin
+    longint unsigned step = 64'h1000 * longint'(i);
+    // beta of c1 is 2^30 - 2^47, inside 48 bits; c2 and c3 fall just outside on either side
+    longint unsigned v1 = 64'h0000_8000_0000_0000 + step;
+    longint unsigned v2 = 64'h0000_8000_8000_0000 + step;
+    longint unsigned v3 = -64'h2000_0000 - step;
+    push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase + 8 * i, v1);
+    push_insn(CodeBase + 4, op_add(6, 5, 11));
+    push_insn(CodeBase + 8, op_ld(7, 6, 0), 2'b00, c1 + step, rnd64());
+    push_insn(CodeBase + 12, op_ld(8, 10, 64'h1000), 2'b00, IndexBase + 64'h1000 + 8 * i, v2);
+    push_insn(CodeBase + 16, op_add(9, 8, 12));
+    push_insn(CodeBase + 20, op_ld(14, 9, 0), 2'b00, c2 + step, rnd64());
+    push_insn(CodeBase + 24, op_ld(15, 10, 64'h800), 2'b00, IndexBase + 64'h2000 + 8 * i, v3);
+    push_insn(CodeBase + 28, op_add(16, 15, 17));
+    push_insn(CodeBase + 32, op_ld(18, 16, 0), 2'b00, c3 - step, rnd64());
+    push_insn(CodeBase + 36, op_addi(10, 10, 8));
+    push_idle(4);
+  end
+  check_end();
+  expect_eq("OBS_RECOGNIZED against hand count", counter_value[`MPF_CNT_OBS_RECOGNIZED], count - 5);
+  expect_eq("LINKS_ALLOCATED against hand count", counter_value[`MPF_CNT_LINKS_ALLOCATED], 3);
+endtask
+
+task automatic test_page_cross();
+  int count = 400;
+  longint unsigned misaligned = IndexBase + 64'h10_0000;
+  start();
+  configure(CtrlAll);
+  index_setup(1, CodeBase, count, 8192);
+  // one page each: fault, no U, not cacheable, unmapped
+  mpf_env_map(1, longint'((TargetBase >> 12) + 3), page_ppn(1, longint'((TargetBase >> 12) + 3)),
+              PageFault);
+  mpf_env_map(1, longint'((TargetBase >> 12) + 5), page_ppn(1, longint'((TargetBase >> 12) + 5)),
+              PageR | PageC);
+  mpf_env_map(1, longint'((TargetBase >> 12) + 7), page_ppn(1, longint'((TargetBase >> 12) + 7)),
+              PageR | PageU);
+  mpf_env_map(1, longint'((TargetBase >> 12) + 9), page_ppn(1, longint'((TargetBase >> 12) + 9)),
+              PageFault);
+  // run-ahead of a misaligned word crosses its 8-byte word
+  map_region(1, misaligned, 64'h2000);
+  for (int i = 0; i < count; i++) begin
+    index_iteration(1, CodeBase, IndexBase + 8 * i, TargetBase, 3);
+    if (i < 200) begin
+      longint unsigned value = longint'(rnd(512));
+      push_insn(CodeBase + 64'h100, op_lw(20, 21, 6), 2'b00, misaligned + 6 + 8 * i, value);
+      push_insn(CodeBase + 64'h104, op_slli(22, 20, 3));
+      push_insn(CodeBase + 64'h108, op_add(22, 22, 11));
+      push_insn(CodeBase + 64'h10c, op_ld(23, 22, 0), 2'b00, TargetBase + (value << 3), rnd64());
     end
-  endfunction
+    push_idle(1);
+  end
+  check_end(1'b0);
+  expect_ge("DROP_FAULT", counter_value[`MPF_CNT_DROP_FAULT], 1);
+  expect_ge("DROP_PERM", counter_value[`MPF_CNT_DROP_PERM], 1);
+  expect_ge("DROP_CROSS", counter_value[`MPF_CNT_DROP_CROSS], 1);
+  expect_ge("walks", walks_seen, 10);
+endtask
 
-  // linked list: 16-byte nodes, next at +0 and value at +8, one node per line
-  longint unsigned list_node[$];
-
-  function automatic void list_build(int asid, int nodes, bit cyclic, longint unsigned base = PoolBase);
-    int order[$];
-    map_region(asid, base, longint'(nodes) * 256 + 4096);
-    for (int i = 0; i < nodes; i++) order.push_back(i);
-    order.shuffle();
-    list_node.delete();
-    for (int i = 0; i < nodes; i++) list_node.push_back(base + 256 * longint'(order[i]) + 64 * longint'(rnd(4)));
-    for (int i = 0; i < nodes; i++) begin
-      longint unsigned next = i + 1 < nodes ? list_node[i+1] : (cyclic ? list_node[0] : 0);
-      poke(asid, list_node[i], next);
-      poke(asid, list_node[i] + 8, rnd64());
-    end
-  endfunction
-
-  function automatic void list_walk(int asid, int steps, int idle, longint unsigned pc = CodeBase + 64'h400);
-    int nodes = list_node.size();
-    push_insn(pc - 4, op_lui(10, 0));
-    for (int i = 0; i < steps; i++) begin
-      longint unsigned node = list_node[i%nodes];
-      longint unsigned next = peek(asid, node);
-      push_insn(pc, op_ld(11, 10, 8), 2'b00, node + 8, peek(asid, node + 8));
-      push_insn(pc + 4, op_ld(10, 10, 0), 2'b00, node, next);
-      push_insn(pc + 8, op_bne(10, 0));
-      push_idle(idle);
-      if (next == 0) break;
-    end
-  endfunction
-
-  function automatic int list_index(longint unsigned va_line);
-    foreach (list_node[i]) if (list_node[i] >> 6 == va_line) return i;
-    return -1;
-  endfunction
-
-  task automatic wait_retired();
-    while (ret_q.size() > 0) tick();
-  endtask
-
-  // directed tests
-
-  task automatic test_same_cycle_raw();
-    int count = 40;
-    start();
-    configure(CtrlNoChase);
-    map_region(1, PoolBase, 64'h40000);
-    map_region(1, IndexBase, 64'h1000);
-    push_insn(CodeBase - 4, op_lui(10, 0));
-    for (int i = 0; i < count; i++) begin
-      longint unsigned pointer = PoolBase + 64'h400 * longint'(i) + 64'h40 * longint'(rnd(8));
-      push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase + 8 * i, pointer);
+task automatic test_noncanon_null();
+  longint unsigned values[$];
+  start();
+  configure(CtrlDirectOnly);
+  map_region(1, IndexBase, 64'h1000);
+  map_region(1, PoolBase, 64'h40000);
+  for (int i = 0; i < 20; i++) values.push_back(PoolBase + 64'h400 * longint'(i));
+  for (int i = 0; i < 10; i++) values.push_back(0);
+  for (int i = 0; i < 10; i++) values.push_back(64'h8000_0000_0000_0000 + 64'h1000 * longint'(i));
+  for (int i = 0; i < 10; i++) values.push_back(64'h7fff_ffff_ffff_fff8 - longint'(i));
+  push_insn(CodeBase - 4, op_lui(10, 0));
+  foreach (values[i]) begin
+    push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase + 8 * i, values[i]);
+    // the consumer is skipped when the pointer is bad, as behind a null check
+    if (i < 20) begin
       push_insn(CodeBase + 4, op_addi(6, 5, 16));
-      push_insn(CodeBase + 8, op_ld(7, 6, 0), 2'b00, pointer + 16, rnd64());
-      push_insn(CodeBase + 12, op_addi(10, 10, 8));
-      push_break();
-      push_idle(3);
+      push_insn(CodeBase + 8, op_ld(7, 6, 0), 2'b00, values[i] + 16, rnd64());
     end
-    check_end();
-    expect_eq("lanes per group (four)", lane_histogram[4], count);
-    expect_eq("OBS_RECOGNIZED against hand count", counter_value[`MPF_CNT_OBS_RECOGNIZED], count - 5);
-    expect_eq("model direct candidates against hand count", mpf_model_stat(StatExpected + 2), count - 5);
-  endtask
+    push_insn(CodeBase + 12, op_addi(10, 10, 8));
+    push_idle(4);
+  end
+  check_end();
+  expect_eq("DROP_NULL against hand count", counter_value[`MPF_CNT_DROP_NULL], 10);
+  expect_eq("DROP_NONCANON against hand count", counter_value[`MPF_CNT_DROP_NONCANON], 20);
+endtask
 
-  task automatic test_four_lane_chain();
-    int count = 60;
-    start();
-    configure(CtrlNoChase);
-    index_setup(1, CodeBase, count, 4096);
-    map_region(1, PoolBase, 4096);
-    push_insn(CodeBase - 12, op_ld(11, 13, 0), 2'b00, PoolBase, TargetBase);
-    for (int i = 0; i < count; i++) begin
-      index_iteration(1, CodeBase, IndexBase + 8 * i, TargetBase, 3, 1'b1);
-      push_idle(2);
+task automatic test_dropped_producer();
+  int count = 60;
+  longint unsigned pc_b = CodeBase + 64'h200;
+  start();
+  configure(CtrlDirectOnly);
+  map_region(1, IndexBase, 64'h4000);
+  map_region(1, PoolBase, 64'h80000);
+  pack_loads = 4;
+  push_insn(CodeBase - 4, op_lui(10, 0));
+  // producer record dropped as the third load of its group on every other instance
+  for (int i = 0; i < count; i++) begin
+    longint unsigned pointer = PoolBase + 64'h400 * longint'(i);
+    if (i % 2 == 0) begin
+      push_insn(CodeBase + 64'h80, op_ld(20, 21, 0), 2'b00, IndexBase + 64'h2000, 1);
+      push_insn(CodeBase + 64'h84, op_ld(22, 21, 8), 2'b00, IndexBase + 64'h2008, 2);
     end
-    check_end();
-    expect_ge("four-lane groups", lane_histogram[4], count);
-    expect_eq("OBS_RECOGNIZED against hand count", counter_value[`MPF_CNT_OBS_RECOGNIZED], count - 5);
-  endtask
+    push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase + 8 * i, pointer);
+    push_break();
+    push_insn(CodeBase + 4, op_addi(6, 5, 16));
+    push_insn(CodeBase + 8, op_ld(7, 6, 0), 2'b00, pointer + 16, rnd64());
+    push_insn(CodeBase + 12, op_addi(10, 10, 8));
+    push_break();
+    push_idle(4);
+  end
+  // consumer of instance i retires after instance i + 1 has trained
+  push_insn(pc_b - 4, op_lui(12, 0));
+  for (int i = 0; i < count; i++) begin
+    longint unsigned pointer = PoolBase + 64'h4_0000 + 64'h400 * longint'(i);
+    push_insn(pc_b, op_ld(5, 12, 0), 2'b00, IndexBase + 64'h1000 + 8 * i, pointer);
+    push_idle(12);
+    if (i > 0)
+      push_insn(pc_b + 4, op_ld(7, 8, 16), 2'b00,
+                PoolBase + 64'h4_0000 + 64'h400 * longint'(i - 1) + 16, rnd64());
+    push_insn(pc_b + 8, op_addi(8, 5, 0));
+    push_insn(pc_b + 12, op_addi(12, 12, 8));
+    push_idle(4);
+  end
+  check_end();
+  expect_eq("DROP_RECORD against hand count", counter_value[`MPF_CNT_DROP_RECORD], count / 2);
+  pack_loads = 2;
+endtask
 
-  task automatic test_beta_wrap();
-    int count = 40;
-    longint unsigned c1 = 64'h0000_0000_4000_0000;
-    longint unsigned c2 = 64'h0000_0000_4010_0000;
-    longint unsigned c3 = 64'h0000_7fff_f000_0000;
-    start();
-    configure(CtrlDirectOnly);
-    map_region(1, IndexBase, 64'h3000);
-    map_region(1, c1, count * 4096 + 4096);
-    map_region(1, c2, count * 4096 + 4096);
-    map_region(1, c3 - count * 4096, count * 4096 + 4096);
-    push_insn(CodeBase - 16, op_lui(10, 0));
-    push_insn(CodeBase - 12, op_lui(11, 0));
-    push_insn(CodeBase - 8, op_lui(12, 0));
-    push_insn(CodeBase - 4, op_lui(17, 0));
-    for (int i = 0; i < count; i++) begin
-      longint unsigned step = 64'h1000 * longint'(i);
-      // beta of c1 is 2^30 - 2^47, inside 48 bits; c2 and c3 fall just outside on either side
-      longint unsigned v1 = 64'h0000_8000_0000_0000 + step;
-      longint unsigned v2 = 64'h0000_8000_8000_0000 + step;
-      longint unsigned v3 = -64'h2000_0000 - step;
-      push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase + 8 * i, v1);
-      push_insn(CodeBase + 4, op_add(6, 5, 11));
-      push_insn(CodeBase + 8, op_ld(7, 6, 0), 2'b00, c1 + step, rnd64());
-      push_insn(CodeBase + 12, op_ld(8, 10, 64'h1000), 2'b00, IndexBase + 64'h1000 + 8 * i, v2);
-      push_insn(CodeBase + 16, op_add(9, 8, 12));
-      push_insn(CodeBase + 20, op_ld(14, 9, 0), 2'b00, c2 + step, rnd64());
-      push_insn(CodeBase + 24, op_ld(15, 10, 64'h800), 2'b00, IndexBase + 64'h2000 + 8 * i, v3);
-      push_insn(CodeBase + 28, op_add(16, 15, 17));
-      push_insn(CodeBase + 32, op_ld(18, 16, 0), 2'b00, c3 - step, rnd64());
-      push_insn(CodeBase + 36, op_addi(10, 10, 8));
-      push_idle(4);
-    end
-    check_end();
-    expect_eq("OBS_RECOGNIZED against hand count", counter_value[`MPF_CNT_OBS_RECOGNIZED], count - 5);
-    expect_eq("LINKS_ALLOCATED against hand count", counter_value[`MPF_CNT_LINKS_ALLOCATED], 3);
-  endtask
+task automatic test_one_pc_loop();
+  int count = 3000;
+  start();
+  configure(CtrlAll);
+  map_region(1, IndexBase, longint'(count) * 8 + 64'h2000);
+  push_insn(CodeBase - 4, op_lui(10, 0));
+  for (int i = 0; i < count; i++) begin
+    push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase + 8 * i, rnd64());
+    push_insn(CodeBase + 4, op_addi(10, 10, 8));
+    push_insn(CodeBase + 8, op_bne(10, 11));
+  end
+  check_end();
+  expect_eq("DROP_STRIDE_QUEUE", counter_value[`MPF_CNT_DROP_STRIDE_QUEUE], 0);
+  expect_eq("DROP_LINK_QUEUE", counter_value[`MPF_CNT_DROP_LINK_QUEUE], 0);
+  expect_ge("stride prefetches", issued[`MPF_REQ_PF_L2], count / 8 - 8);
+  $display("MEASURE one_pc_loop: %0d loads in %0d groups", user_loads_driven, groups_driven);
+endtask
 
-  task automatic test_page_cross();
-    int count = 400;
-    longint unsigned misaligned = IndexBase + 64'h10_0000;
-    start();
-    configure(CtrlAll);
-    index_setup(1, CodeBase, count, 8192);
-    // one page each: fault, no U, not cacheable, unmapped
-    mpf_env_map(1, longint'((TargetBase >> 12) + 3), page_ppn(1, longint'((TargetBase >> 12) + 3)), PageFault);
-    mpf_env_map(1, longint'((TargetBase >> 12) + 5), page_ppn(1, longint'((TargetBase >> 12) + 5)),
-                PageR | PageC);
-    mpf_env_map(1, longint'((TargetBase >> 12) + 7), page_ppn(1, longint'((TargetBase >> 12) + 7)),
-                PageR | PageU);
-    mpf_env_map(1, longint'((TargetBase >> 12) + 9), page_ppn(1, longint'((TargetBase >> 12) + 9)),
-                PageFault);
-    // run-ahead of a misaligned word crosses its 8-byte word
-    map_region(1, misaligned, 64'h2000);
-    for (int i = 0; i < count; i++) begin
-      index_iteration(1, CodeBase, IndexBase + 8 * i, TargetBase, 3);
-      if (i < 200) begin
-        longint unsigned value = longint'(rnd(512));
-        push_insn(CodeBase + 64'h100, op_lw(20, 21, 6), 2'b00, misaligned + 6 + 8 * i, value);
-        push_insn(CodeBase + 64'h104, op_slli(22, 20, 3));
-        push_insn(CodeBase + 64'h108, op_add(22, 22, 11));
-        push_insn(CodeBase + 64'h10c, op_ld(23, 22, 0), 2'b00, TargetBase + (value << 3), rnd64());
-      end
-      push_idle(1);
-    end
-    check_end(1'b0);
-    expect_ge("DROP_FAULT", counter_value[`MPF_CNT_DROP_FAULT], 1);
-    expect_ge("DROP_PERM", counter_value[`MPF_CNT_DROP_PERM], 1);
-    expect_ge("DROP_CROSS", counter_value[`MPF_CNT_DROP_CROSS], 1);
-    expect_ge("walks", walks_seen, 10);
-  endtask
-
-  task automatic test_noncanon_null();
-    longint unsigned values[$];
-    start();
-    configure(CtrlDirectOnly);
-    map_region(1, IndexBase, 64'h1000);
-    map_region(1, PoolBase, 64'h40000);
-    for (int i = 0; i < 20; i++) values.push_back(PoolBase + 64'h400 * longint'(i));
-    for (int i = 0; i < 10; i++) values.push_back(0);
-    for (int i = 0; i < 10; i++) values.push_back(64'h8000_0000_0000_0000 + 64'h1000 * longint'(i));
-    for (int i = 0; i < 10; i++) values.push_back(64'h7fff_ffff_ffff_fff8 - longint'(i));
-    push_insn(CodeBase - 4, op_lui(10, 0));
-    foreach (values[i]) begin
-      push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase + 8 * i, values[i]);
-      // the consumer is skipped when the pointer is bad, as behind a null check
-      if (i < 20) begin
-        push_insn(CodeBase + 4, op_addi(6, 5, 16));
-        push_insn(CodeBase + 8, op_ld(7, 6, 0), 2'b00, values[i] + 16, rnd64());
-      end
-      push_insn(CodeBase + 12, op_addi(10, 10, 8));
-      push_idle(4);
-    end
-    check_end();
-    expect_eq("DROP_NULL against hand count", counter_value[`MPF_CNT_DROP_NULL], 10);
-    expect_eq("DROP_NONCANON against hand count", counter_value[`MPF_CNT_DROP_NONCANON], 20);
-  endtask
-
-  task automatic test_dropped_producer();
-    int count = 60;
-    longint unsigned pc_b = CodeBase + 64'h200;
-    start();
-    configure(CtrlDirectOnly);
-    map_region(1, IndexBase, 64'h4000);
-    map_region(1, PoolBase, 64'h80000);
-    pack_loads = 4;
-    push_insn(CodeBase - 4, op_lui(10, 0));
-    // producer record dropped as the third load of its group on every other instance
-    for (int i = 0; i < count; i++) begin
-      longint unsigned pointer = PoolBase + 64'h400 * longint'(i);
-      if (i % 2 == 0) begin
-        push_insn(CodeBase + 64'h80, op_ld(20, 21, 0), 2'b00, IndexBase + 64'h2000, 1);
-        push_insn(CodeBase + 64'h84, op_ld(22, 21, 8), 2'b00, IndexBase + 64'h2008, 2);
-      end
-      push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase + 8 * i, pointer);
-      push_break();
-      push_insn(CodeBase + 4, op_addi(6, 5, 16));
-      push_insn(CodeBase + 8, op_ld(7, 6, 0), 2'b00, pointer + 16, rnd64());
-      push_insn(CodeBase + 12, op_addi(10, 10, 8));
-      push_break();
-      push_idle(4);
-    end
-    // consumer of instance i retires after instance i + 1 has trained
-    push_insn(pc_b - 4, op_lui(12, 0));
-    for (int i = 0; i < count; i++) begin
-      longint unsigned pointer = PoolBase + 64'h4_0000 + 64'h400 * longint'(i);
-      push_insn(pc_b, op_ld(5, 12, 0), 2'b00, IndexBase + 64'h1000 + 8 * i, pointer);
-      push_idle(12);
-      if (i > 0)
-        push_insn(pc_b + 4, op_ld(7, 8, 16), 2'b00, PoolBase + 64'h4_0000 + 64'h400 * longint'(i - 1) + 16,
-                  rnd64());
-      push_insn(pc_b + 8, op_addi(8, 5, 0));
-      push_insn(pc_b + 12, op_addi(12, 12, 8));
-      push_idle(4);
-    end
-    check_end();
-    expect_eq("DROP_RECORD against hand count", counter_value[`MPF_CNT_DROP_RECORD], count / 2);
-    pack_loads = 2;
-  endtask
-
-  task automatic test_one_pc_loop();
-    int count = 3000;
-    start();
-    configure(CtrlAll);
-    map_region(1, IndexBase, longint'(count) * 8 + 64'h2000);
-    push_insn(CodeBase - 4, op_lui(10, 0));
-    for (int i = 0; i < count; i++) begin
-      push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase + 8 * i, rnd64());
-      push_insn(CodeBase + 4, op_addi(10, 10, 8));
-      push_insn(CodeBase + 8, op_bne(10, 11));
-    end
-    check_end();
-    expect_eq("DROP_STRIDE_QUEUE", counter_value[`MPF_CNT_DROP_STRIDE_QUEUE], 0);
-    expect_eq("DROP_LINK_QUEUE", counter_value[`MPF_CNT_DROP_LINK_QUEUE], 0);
-    expect_ge("stride prefetches", issued[`MPF_REQ_PF_L2], count / 8 - 8);
-    $display("MEASURE one_pc_loop: %0d loads in %0d groups", user_loads_driven, groups_driven);
-  endtask
-
-  task automatic test_one_bank_loop();
-    int count = 1000;
-    longint unsigned second = IndexBase + 64'h8000;
-    start();
-    configure(CtrlAll);
-    index_setup(1, CodeBase, count, 4096);
-    map_region(1, second, longint'(count) * 8 + 4096);
-    for (int i = 0; i < count; i++) poke(1, second + 8 * i, longint'(rnd(4096)));
-    for (int i = 0; i < count; i++) begin
-      longint unsigned first_index = peek(1, IndexBase + 8 * i);
-      longint unsigned second_index = peek(1, second + 8 * i);
-      // load pcs are 8 apart, so hash bit 0 (bank) is the same for all four
-      push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase + 8 * i, first_index);
-      push_insn(CodeBase + 4, op_slli(6, 5, 3));
-      push_insn(CodeBase + 8, op_ld(8, 13, 0), 2'b00, second + 8 * i, second_index);
-      push_insn(CodeBase + 12, op_add(6, 6, 11));
-      push_insn(CodeBase + 16, op_ld(7, 6, 0), 2'b00, TargetBase + (first_index << 3), rnd64());
-      push_insn(CodeBase + 20, op_slli(9, 8, 3));
-      push_insn(CodeBase + 28, op_add(9, 9, 11));
-      push_insn(CodeBase + 24, op_ld(14, 9, 0), 2'b00, TargetBase + (second_index << 3), rnd64());
-      push_insn(CodeBase + 32, op_addi(10, 10, 8));
-      push_insn(CodeBase + 36, op_addi(13, 13, 8));
-    end
-    check_end();
-    expect_eq("DROP_LINK_QUEUE", counter_value[`MPF_CNT_DROP_LINK_QUEUE], 0);
-    expect_eq("DROP_STRIDE_QUEUE", counter_value[`MPF_CNT_DROP_STRIDE_QUEUE], 0);
-    $display("MEASURE one_bank_loop: %0d loads in %0d groups", user_loads_driven, groups_driven);
-  endtask
-
-  function automatic void map_context(int asid, int count, int span);
-    map_region(asid, IndexBase, longint'(count) * 8 + 4096);
-    map_region(asid, TargetBase, longint'(span) * 8 + 4096);
-    for (int i = 0; i < count; i++) poke(asid, IndexBase + 8 * i, longint'(rnd(span)));
-  endfunction
-
-  task automatic test_switch_traffic();
-    int count = 1200;
-    start(1);
-    configure(CtrlAll);
-    tlb_lat_min = 10;
-    tlb_lat_max = 40;
-    for (int asid = 1; asid <= 4; asid++) map_context(asid, count, 4096);
-    push_insn(CodeBase - 8, op_lui(10, 0));
-    push_insn(CodeBase - 4, op_lui(11, 0));
-    for (int i = 0; i < count; i++) begin
-      int asid = 1 + i / 300;
-      if (i > 0 && i % 300 == 0) push_switch(asid);
-      if (i == 450 || i == 1000) push_flush();
-      index_iteration(asid, CodeBase, IndexBase + 8 * i, TargetBase, 3);
-    end
-    check_end(1'b0);
-    expect_ge("requests after the last switch", issued_after_switch, 1);
-    expect_ge("context events", ctx_events, 5);
-  endtask
-
-  task automatic test_reset_traffic();
-    int count = 900;
-    start(5);
-    tlb_lat_min = 30;
-    tlb_lat_max = 60;
-    map_context(5, count, 8192);
-    push_insn(CodeBase - 8, op_lui(10, 0));
-    push_insn(CodeBase - 4, op_lui(11, 0));
-    index_loop(5, CodeBase, 0, count);
-    while (ret_q.size() > count * 6 / 2) tick();
-    if (tlb_outstanding() == 0 && l2_outstanding() == 0) fail("nothing in flight when reset was applied");
-    reset_request = 2;
-    tick();
-    // old answers are presented from the first cycle after reset
-    foreach (l2_pending[i]) l2_pending[i].due = cycle;
-    foreach (tlb_pending[i]) tlb_pending[i].due = cycle;
-    check_end(1'b0);
-    expect_ge("DROP_RSP_UNMATCHED after reset", counter_value[`MPF_CNT_DROP_RSP_UNMATCHED], l2_prereset_sent);
-    expect_ge("DROP_TLB_UNMATCHED after reset", counter_value[`MPF_CNT_DROP_TLB_UNMATCHED], tlb_prereset_sent);
-    expect_ge("walks after reset", walks_seen, 1);
-    $display("MEASURE reset_traffic: %0d l2 and %0d tlb answers from before reset", l2_prereset_sent,
-             tlb_prereset_sent);
-  endtask
-
-  task automatic test_first_cycle();
-    bit [31:0] data;
-    bit err;
-    start(3);
-    map_context(3, 64, 512);
-    map_context(4, 64, 512);
-    reset_request = 3;
-    l2_inject_bogus(4'h3, 50'h1234);
-    tlb_inject_bogus(1'b1, 36'h55, 16'd3);
-    while (reset_request > 0) tick();
-    // rst_n rises at the next falling edge, so everything queued now is seen at the first
-    // rising edge with rst_n high
-    push_switch(4);
-    push_flush();
-    push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase, 7);
-    push_insn(CodeBase + 4, op_ld(6, 10, 8), 2'b00, IndexBase + 8, 9);
-    fb_l1_q.push_back(12'h801);
-    fb_l2_q.push_back(12'h004);
-    tick();
-    if (!rst_n) fail("reset still asserted");
-    apb_read(`MPF_REG_ID, data, err);
-    expect_eq("ID read in the first cycle", longint'(data), 32'h4d50_0100);
-    expect_eq("PSLVERR of the first read", longint'(err), 0);
-    check_end();
-    apb_read_ok(`MPF_REG_STATUS, data);
-    expect_eq("STATUS context generation", longint'(data[19:16]), 1);
-    expect_eq("STATUS TLB generation", longint'(data[27:24]), 1);
-    expect_eq("USEFUL_L1", counter_value[`MPF_CNT_USEFUL_L1], 1);
-    expect_eq("USEFUL_L2", counter_value[`MPF_CNT_USEFUL_L2], 1);
-    expect_eq("DROP_RSP_UNMATCHED", counter_value[`MPF_CNT_DROP_RSP_UNMATCHED], 1);
-    expect_eq("DROP_TLB_UNMATCHED", counter_value[`MPF_CNT_DROP_TLB_UNMATCHED], 1);
-    expect_eq("LOADS", counter_value[`MPF_CNT_LOADS], 2);
-  endtask
-
-  task automatic test_priv_perm();
-    int count = 200;
-    longint unsigned no_user = TargetBase;
-    longint unsigned uncached = TargetBase + 64'h10_0000;
-    start();
-    configure(CtrlDirectOnly);
-    map_region(1, IndexBase, 64'h4000);
-    map_region(1, PoolBase, 64'h40000);
-    map_region(1, no_user, 64'h4000, PageR | PageC);
-    map_region(1, uncached, 64'h4000, PageR | PageU);
-    for (int i = 0; i < count; i++) poke(1, IndexBase + 8 * i, longint'(rnd(2048)));
-    push_insn(CodeBase - 4, op_lui(10, 0));
-    push_insn(CodeBase - 8, op_lui(11, 0));
-    // supervisor producer with user pointers, user consumer
-    for (int i = 0; i < count; i++) begin
-      longint unsigned pointer = PoolBase + 64'h400 * longint'(i % 64);
-      push_insn(CodeBase, op_ld(5, 10, 0), 2'b01, IndexBase + 8 * i, pointer);
-      push_insn(CodeBase + 4, op_addi(6, 5, 16));
-      push_insn(CodeBase + 8, op_ld(7, 6, 0), 2'b00, pointer + 16, rnd64());
-      push_insn(CodeBase + 12, op_addi(10, 10, 8), 2'b01);
-    end
-    // user links into pages without U and without C
-    index_loop(1, CodeBase + 64'h100, 0, count, 1, IndexBase, no_user);
-    index_loop(1, CodeBase + 64'h200, 0, count, 1, IndexBase, uncached);
-    // translation disabled
-    push_xlat(1'b0);
-    index_loop(1, CodeBase + 64'h300, 0, count, 1, IndexBase, PoolBase);
-    wait_retired();
-    tick(100);
-    push_xlat(1'b1);
-    check_end();
-    expect_eq("requests issued", issued[0] + issued[1] + issued[2], 0);
-    expect_ge("DROP_PERM", counter_value[`MPF_CNT_DROP_PERM], count);
-    expect_ge("DROP_XLAT_OFF", counter_value[`MPF_CNT_DROP_XLAT_OFF], count / 2);
-  endtask
-
-  task automatic test_backpressure();
-    int count = 1500;
-    start();
-    configure(CtrlAll);
-    l2_ready_pct = 40;
-    tlb_ready_pct = 30;
-    l2_err_pct = 10;
-    tlb_lat_min = 5;
-    tlb_lat_max = 60;
-    index_setup(1, CodeBase, count, 16384);
-    for (int page = 2; page < 32; page += 5)
-      mpf_env_map(1, longint'((TargetBase >> 12) + page), page_ppn(1, longint'((TargetBase >> 12) + page)),
-                  PageFault);
-    list_build(1, 60, 1'b0);
-    for (int i = 0; i < count; i++) begin
-      index_iteration(1, CodeBase, IndexBase + 8 * i, TargetBase, 3);
-      if (i % 25 == 10) begin
-        l2_inject_bogus(4'(rnd(16)), 50'(rnd64()));
-        tlb_inject_bogus(1'(rnd(2)), 36'(rnd64()), 16'd1);
-      end
-    end
-    list_walk(1, 60, 6);
-    check_end(1'b0);
-    expect_ge("DROP_L2_ERR", counter_value[`MPF_CNT_DROP_L2_ERR], 1);
-    expect_ge("fault answers", tlb_faults_sent, 1);
-    expect_ge("DROP_FAULT", counter_value[`MPF_CNT_DROP_FAULT], 1);
-    expect_ge("bogus L2 answers", l2_bogus_sent, 1);
-  endtask
-
-  task automatic test_switch_inflight();
-    int count = 600;
-    start(1);
-    configure(CtrlAll);
-    l2_lat_min = 36;
-    l2_lat_max = 40;
-    map_context(1, count, 8192);
-    map_context(2, count, 8192);
-    push_insn(CodeBase - 8, op_lui(10, 0));
-    push_insn(CodeBase - 4, op_lui(11, 0));
-    index_loop(1, CodeBase, 0, count / 2);
-    wait_retired();
-    if (l2_outstanding() == 0) fail("no value read in flight at the switch");
-    push_switch(2);
-    index_loop(2, CodeBase, count / 2, count / 2);
-    check_end(1'b0);
-    expect_ge("answers returned after the switch", l2_late_sent, 1);
-    expect_ge("requests after the switch", issued_after_switch, 1);
-  endtask
-
-  task automatic test_chase_timeout();
-    int count = 600;
-    start();
-    configure(CtrlAll);
-    index_setup(1, CodeBase, count, 8192);
-    list_build(1, 80, 1'b0);
-    index_loop(1, CodeBase, 0, count / 2);
-    while (ret_q.size() > count * 6 / 4) tick();
-    l2_hold = 1'b1;
-    tlb_hold = 1'b1;
-    list_walk(1, 40, 2);
-    index_loop(1, CodeBase, count / 2, count / 2);
-    wait_retired();
-    tick(700);
-    l2_hold = 1'b0;
-    tlb_hold = 1'b0;
-    check_end(1'b0);
-    expect_ge("DROP_TIMEOUT", counter_value[`MPF_CNT_DROP_TIMEOUT], 1);
-  endtask
-
-  task automatic list_test(int nodes, int steps, bit cyclic, int idle);
-    int max_ahead = -1000;
-    int retired_node = -1;
-    start();
-    configure(CtrlAll);
-    list_build(1, nodes, cyclic);
-    list_walk(1, steps, idle);
-    vread_lines.delete();
-    // follow how far value reads run ahead of the retiring producer
-    while (ret_q.size() > 0) begin
-      tick();
-      if (s_ret_valid != 0)
-        for (int lane = 0; lane < 4; lane++)
-        if (s_ret_valid[lane] && s_ret_insn[lane*32+:32] == op_ld(10, 10, 0))
-          retired_node = list_index(s_ret_va[lane*64+:64] >> 6);
-      while (vread_lines.size() > 0) begin
-        int node = list_index(vread_lines.pop_front());
-        if (verbose) $display("VREAD node %0d, producer at node %0d", node, retired_node);
-        if (node >= 0 && retired_node >= 0 && !cyclic && node - retired_node > max_ahead)
-          max_ahead = node - retired_node;
-      end
-    end
-    check_end();
-    if (!cyclic) $display("MEASURE %s: value reads ran %0d nodes ahead", test_name, max_ahead);
-    expect_ge("HOPS", counter_value[`MPF_CNT_HOPS], 1);
-    if (!cyclic && nodes > 20) begin
-      // one hop of slack for where the producer is counted as retired
-      expect_ge("hops ahead of the producer", max_ahead, 7);
-      expect_le("hops ahead of the producer", max_ahead, 9);
-    end
-  endtask
-
-  task automatic test_list_walk();
-    list_test(100, 100, 1'b0, 150);
-  endtask
-
-  task automatic test_list_cyclic();
-    list_test(24, 150, 1'b1, 20);
-    expect_ge("DROP_FILTER", counter_value[`MPF_CNT_DROP_FILTER], 1);
-  endtask
-
-  task automatic test_list_null();
-    list_test(40, 40, 1'b0, 150);
-    expect_ge("DROP_NULL", counter_value[`MPF_CNT_DROP_NULL], 1);
-  endtask
-
-  task automatic test_noise();
-    int loads = 0;
-    longint unsigned region = PoolBase;
-    start();
-    configure(CtrlAll);
-    map_region(1, region, 64'h10_0000);
-    for (int r = 5; r <= 12; r++) push_insn(CodeBase - 64'h100 + 4 * r, op_lui(r, 0));
-    while (loads < 10000) begin
-      int pick = int'(rnd(100));
-      longint unsigned pc = CodeBase + 4 * longint'(rnd(64));
-      int rd = 5 + int'(rnd(8));
-      int rs = 5 + int'(rnd(8));
-      if (pick < 60) begin
-        push_insn(pc, op_ld(rd, rs, 0), 2'b00, region + 8 * longint'(rnd(64'h2_0000)), rnd64());
-        loads++;
-      end else if (pick < 80) begin
-        push_insn(pc, op_add(rd, rs, 5 + int'(rnd(8))));
-      end else begin
-        push_insn(pc, op_slli(rd, rs, int'(rnd(4))));
-      end
-    end
-    check_end();
-    $display("MEASURE noise: %0d requests for %0d loads (target under %0d)", issued[0] + issued[1] + issued[2],
-             loads, loads / 1000);
-    if ((issued[0] + issued[1] + issued[2]) * 1000 >= longint'(loads))
-      fail("noise target missed: 1 or more requests per 1,000 loads");
-  endtask
-
-  task automatic test_latency();
-    int count = 40;
-    longint unsigned index;
-    longint unsigned target;
-    start();
-    configure(CtrlDirectOnly);
-    map_region(1, IndexBase, 64'h1000);
-    map_region(1, TargetBase, 64'h1000);
-    // training indices stay in lines 0 to 31 of one page, the probe uses line 48
-    for (int i = 0; i < count; i++) poke(1, IndexBase + 8 * i, longint'(rnd(256)));
-    poke(1, IndexBase + 8 * count, 48 * 8);
-    push_insn(CodeBase - 8, op_lui(10, 0));
-    push_insn(CodeBase - 4, op_lui(11, 0));
-    index_loop(1, CodeBase, 0, count, 3);
-    push_idle(100);
-    wait_retired();
-    tick(120);
-    index = peek(1, IndexBase + 8 * count);
-    target = TargetBase + (index << 3);
-    probe_line = pa_line_of(1, target);
-    probe_va = longint'(IndexBase + 8 * count);
-    push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase + 8 * count, index);
-    tick(40);
+task automatic test_one_bank_loop();
+  int count = 1000;
+  longint unsigned second = IndexBase + 64'h8000;
+  start();
+  configure(CtrlAll);
+  index_setup(1, CodeBase, count, 4096);
+  map_region(1, second, longint'(count) * 8 + 4096);
+  for (int i = 0; i < count; i++) poke(1, second + 8 * i, longint'(rnd(4096)));
+  for (int i = 0; i < count; i++) begin
+    longint unsigned first_index = peek(1, IndexBase + 8 * i);
+    longint unsigned second_index = peek(1, second + 8 * i);
+    // load pcs are 8 apart, so hash bit 0 (bank) is the same for all four
+    push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase + 8 * i, first_index);
     push_insn(CodeBase + 4, op_slli(6, 5, 3));
-    push_insn(CodeBase + 8, op_add(6, 6, 11));
-    push_insn(CodeBase + 12, op_ld(7, 6, 0), 2'b00, target, 0);
-    check_end();
-    $display("MEASURE latency: %0d cycles from s_ret_valid to m_l2_req_valid (target 6)", probe_latency);
-    if (probe_latency < 0) fail("probe candidate never reached m_l2_req");
-    else expect_le("direct-path latency", probe_latency, 6);
-  endtask
+    push_insn(CodeBase + 8, op_ld(8, 13, 0), 2'b00, second + 8 * i, second_index);
+    push_insn(CodeBase + 12, op_add(6, 6, 11));
+    push_insn(CodeBase + 16, op_ld(7, 6, 0), 2'b00, TargetBase + (first_index << 3), rnd64());
+    push_insn(CodeBase + 20, op_slli(9, 8, 3));
+    push_insn(CodeBase + 28, op_add(9, 9, 11));
+    push_insn(CodeBase + 24, op_ld(14, 9, 0), 2'b00, TargetBase + (second_index << 3), rnd64());
+    push_insn(CodeBase + 32, op_addi(10, 10, 8));
+    push_insn(CodeBase + 36, op_addi(13, 13, 8));
+  end
+  check_end();
+  expect_eq("DROP_LINK_QUEUE", counter_value[`MPF_CNT_DROP_LINK_QUEUE], 0);
+  expect_eq("DROP_STRIDE_QUEUE", counter_value[`MPF_CNT_DROP_STRIDE_QUEUE], 0);
+  $display("MEASURE one_bank_loop: %0d loads in %0d groups", user_loads_driven, groups_driven);
+endtask
 
-  task automatic test_apb_regs();
-    bit [31:0] data;
-    bit err;
-    start();
-    apb_read_ok(`MPF_REG_ID, data);
-    expect_eq("ID", longint'(data), 32'h4d50_0100);
-    apb_read_ok(`MPF_REG_CTRL, data);
-    expect_eq("CTRL reset", longint'(data), 32'h3f);
-    apb_read_ok(`MPF_REG_LIMITS, data);
-    expect_eq("LIMITS reset", longint'(data), 32'h0008_0410);
-    apb_read_ok(`MPF_REG_THRESH, data);
-    expect_eq("THRESH reset", longint'(data), 32'h00a0_4002);
-    apb_read_ok(`MPF_REG_REENABLE, data);
-    expect_eq("REENABLE reset", longint'(data), 65535);
-    apb_write_ok(`MPF_REG_LIMITS, 32'h000f_001f);
-    apb_read_ok(`MPF_REG_LIMITS, data);
-    expect_eq("LIMITS clamped", longint'(data), 32'h0008_0110);
-    apb_write_ok(`MPF_REG_LIMITS, 32'h0000_1100);
-    apb_read_ok(`MPF_REG_LIMITS, data);
-    expect_eq("LIMITS clamped low", longint'(data), 32'h0001_1001);
-    apb_write(`MPF_REG_STATUS, 0, err);
-    expect_eq("PSLVERR on STATUS write", longint'(err), 1);
-    apb_write(`MPF_REG_ID, 0, err);
-    expect_eq("PSLVERR on ID write", longint'(err), 1);
-    apb_write(12'(`MPF_REG_CNT_BASE + 4), 0, err);
-    expect_eq("PSLVERR on counter write", longint'(err), 1);
-    apb_read(12'h018, data, err);
-    expect_eq("PSLVERR on unmapped read", longint'(err), 1);
-    apb_read(12'(`MPF_REG_CNT_BASE + 4 * `MPF_NUM_CNT), data, err);
-    expect_eq("PSLVERR past the last counter", longint'(err), 1);
-    // counters count and clear
-    map_region(1, IndexBase, 64'h1000);
-    push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase, 1);
-    push_insn(CodeBase + 4, op_ld(6, 10, 0), 2'b00, IndexBase, 1);
-    push_insn(CodeBase + 8, op_ld(7, 10, 0), 2'b00, IndexBase, 1);
-    wait_retired();
-    tick(10);
-    apb_read_ok(12'(`MPF_REG_CNT_BASE + 4 * `MPF_CNT_LOADS), data);
-    expect_eq("LOADS", longint'(data), 3);
-    apb_write_ok(`MPF_REG_CTRL, 32'h13f);
-    apb_read_ok(`MPF_REG_CTRL, data);
-    expect_eq("CTRL after clear", longint'(data), 32'h3f);
-    apb_read_ok(12'(`MPF_REG_CNT_BASE + 4 * `MPF_CNT_LOADS), data);
-    expect_eq("LOADS after clear", longint'(data), 0);
-  endtask
+function automatic void map_context(int asid, int count, int span);
+  map_region(asid, IndexBase, longint'(count) * 8 + 4096);
+  map_region(asid, TargetBase, longint'(span) * 8 + 4096);
+  for (int i = 0; i < count; i++) poke(asid, IndexBase + 8 * i, longint'(rnd(span)));
+endfunction
 
-  // trace-driven kernels
+task automatic test_switch_traffic();
+  int count = 1200;
+  start(1);
+  configure(CtrlAll);
+  tlb_lat_min = 10;
+  tlb_lat_max = 40;
+  for (int asid = 1; asid <= 4; asid++) map_context(asid, count, 4096);
+  push_insn(CodeBase - 8, op_lui(10, 0));
+  push_insn(CodeBase - 4, op_lui(11, 0));
+  for (int i = 0; i < count; i++) begin
+    int asid = 1 + i / 300;
+    if (i > 0 && i % 300 == 0) push_switch(asid);
+    if (i == 450 || i == 1000) push_flush();
+    index_iteration(asid, CodeBase, IndexBase + 8 * i, TargetBase, 3);
+  end
+  check_end(1'b0);
+  expect_ge("requests after the last switch", issued_after_switch, 1);
+  expect_ge("context events", ctx_events, 5);
+endtask
 
-  function automatic void map_trace_pages(int asid);
-    // every page a load touches, and the next pages for prefetches beyond the end
-    longint unsigned seen[longint unsigned];
-    foreach (ret_q[i]) begin
-      if (ret_q[i].kind != ItemInsn || !is_load_insn(ret_q[i].insn)) continue;
-      if (seen.exists(ret_q[i].va >> 12)) continue;
-      seen[ret_q[i].va>>12] = 1;
-      map_region(asid, ret_q[i].va & ~64'hfff, 64'h4000);
+task automatic test_reset_traffic();
+  int count = 900;
+  start(5);
+  tlb_lat_min = 30;
+  tlb_lat_max = 60;
+  map_context(5, count, 8192);
+  push_insn(CodeBase - 8, op_lui(10, 0));
+  push_insn(CodeBase - 4, op_lui(11, 0));
+  index_loop(5, CodeBase, 0, count);
+  while (ret_q.size() > count * 6 / 2) tick();
+  if (tlb_outstanding() == 0 && l2_outstanding() == 0)
+    fail("nothing in flight when reset was applied");
+  reset_request = 2;
+  tick();
+  // old answers are presented from the first cycle after reset
+  foreach (l2_pending[i]) l2_pending[i].due = cycle;
+  foreach (tlb_pending[i]) tlb_pending[i].due = cycle;
+  check_end(1'b0);
+  expect_ge("DROP_RSP_UNMATCHED after reset", counter_value[`MPF_CNT_DROP_RSP_UNMATCHED],
+            l2_prereset_sent);
+  expect_ge("DROP_TLB_UNMATCHED after reset", counter_value[`MPF_CNT_DROP_TLB_UNMATCHED],
+            tlb_prereset_sent);
+  expect_ge("walks after reset", walks_seen, 1);
+  $display("MEASURE reset_traffic: %0d l2 and %0d tlb answers from before reset", l2_prereset_sent,
+           tlb_prereset_sent);
+endtask
+
+task automatic test_first_cycle();
+  bit [31:0] data;
+  bit err;
+  start(3);
+  map_context(3, 64, 512);
+  map_context(4, 64, 512);
+  reset_request = 3;
+  l2_inject_bogus(4'h3, 50'h1234);
+  tlb_inject_bogus(1'b1, 36'h55, 16'd3);
+  while (reset_request > 0) tick();
+  // rst_n rises at the next falling edge, so everything queued now is seen at the first
+  // rising edge with rst_n high
+  push_switch(4);
+  push_flush();
+  push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase, 7);
+  push_insn(CodeBase + 4, op_ld(6, 10, 8), 2'b00, IndexBase + 8, 9);
+  fb_l1_q.push_back(12'h801);
+  fb_l2_q.push_back(12'h004);
+  tick();
+  if (!rst_n) fail("reset still asserted");
+  apb_read(`MPF_REG_ID, data, err);
+  expect_eq("ID read in the first cycle", longint'(data), 32'h4d50_0100);
+  expect_eq("PSLVERR of the first read", longint'(err), 0);
+  check_end();
+  apb_read_ok(`MPF_REG_STATUS, data);
+  expect_eq("STATUS context generation", longint'(data[19:16]), 1);
+  expect_eq("STATUS TLB generation", longint'(data[27:24]), 1);
+  expect_eq("USEFUL_L1", counter_value[`MPF_CNT_USEFUL_L1], 1);
+  expect_eq("USEFUL_L2", counter_value[`MPF_CNT_USEFUL_L2], 1);
+  expect_eq("DROP_RSP_UNMATCHED", counter_value[`MPF_CNT_DROP_RSP_UNMATCHED], 1);
+  expect_eq("DROP_TLB_UNMATCHED", counter_value[`MPF_CNT_DROP_TLB_UNMATCHED], 1);
+  expect_eq("LOADS", counter_value[`MPF_CNT_LOADS], 2);
+endtask
+
+task automatic test_priv_perm();
+  int count = 200;
+  longint unsigned no_user = TargetBase;
+  longint unsigned uncached = TargetBase + 64'h10_0000;
+  start();
+  configure(CtrlDirectOnly);
+  map_region(1, IndexBase, 64'h4000);
+  map_region(1, PoolBase, 64'h40000);
+  map_region(1, no_user, 64'h4000, PageR | PageC);
+  map_region(1, uncached, 64'h4000, PageR | PageU);
+  for (int i = 0; i < count; i++) poke(1, IndexBase + 8 * i, longint'(rnd(2048)));
+  push_insn(CodeBase - 4, op_lui(10, 0));
+  push_insn(CodeBase - 8, op_lui(11, 0));
+  // supervisor producer with user pointers, user consumer
+  for (int i = 0; i < count; i++) begin
+    longint unsigned pointer = PoolBase + 64'h400 * longint'(i % 64);
+    push_insn(CodeBase, op_ld(5, 10, 0), 2'b01, IndexBase + 8 * i, pointer);
+    push_insn(CodeBase + 4, op_addi(6, 5, 16));
+    push_insn(CodeBase + 8, op_ld(7, 6, 0), 2'b00, pointer + 16, rnd64());
+    push_insn(CodeBase + 12, op_addi(10, 10, 8), 2'b01);
+  end
+  // user links into pages without U and without C
+  index_loop(1, CodeBase + 64'h100, 0, count, 1, IndexBase, no_user);
+  index_loop(1, CodeBase + 64'h200, 0, count, 1, IndexBase, uncached);
+  // translation disabled
+  push_xlat(1'b0);
+  index_loop(1, CodeBase + 64'h300, 0, count, 1, IndexBase, PoolBase);
+  wait_retired();
+  tick(100);
+  push_xlat(1'b1);
+  check_end();
+  expect_eq("requests issued", issued[0] + issued[1] + issued[2], 0);
+  expect_ge("DROP_PERM", counter_value[`MPF_CNT_DROP_PERM], count);
+  expect_ge("DROP_XLAT_OFF", counter_value[`MPF_CNT_DROP_XLAT_OFF], count / 2);
+endtask
+
+task automatic test_backpressure();
+  int count = 1500;
+  start();
+  configure(CtrlAll);
+  l2_ready_pct = 40;
+  tlb_ready_pct = 30;
+  l2_err_pct = 10;
+  tlb_lat_min = 5;
+  tlb_lat_max = 60;
+  index_setup(1, CodeBase, count, 16384);
+  for (int page = 2; page < 32; page += 5)
+    mpf_env_map(1, longint'((TargetBase >> 12) + page), page_ppn(
+                1, longint'((TargetBase >> 12) + page)), PageFault);
+  list_build(1, 60, 1'b0);
+  for (int i = 0; i < count; i++) begin
+    index_iteration(1, CodeBase, IndexBase + 8 * i, TargetBase, 3);
+    if (i % 25 == 10) begin
+      l2_inject_bogus(4'(rnd(16)), 50'(rnd64()));
+      tlb_inject_bogus(1'(rnd(2)), 36'(rnd64()), 16'd1);
     end
-    // the memory image holds what every load read
-    foreach (ret_q[i]) begin
-      bit [31:0] insn = ret_q[i].insn;
-      longint unsigned va = ret_q[i].va;
-      if (ret_q[i].kind != ItemInsn || insn[6:0] != 7'h03) continue;
-      if (insn[14:12] == 3'd3 && va[2:0] == 0) begin
-        poke(asid, va, ret_q[i].value);
-      end else if ((insn[14:12] == 3'd2 || insn[14:12] == 3'd6) && va[1:0] == 0) begin
-        longint unsigned word = peek(asid, va);
-        if (va[2]) word[63:32] = ret_q[i].value[31:0];
-        else word[31:0] = ret_q[i].value[31:0];
-        poke(asid, va, word);
-      end
-    end
-  endfunction
+  end
+  list_walk(1, 60, 6);
+  check_end(1'b0);
+  expect_ge("DROP_L2_ERR", counter_value[`MPF_CNT_DROP_L2_ERR], 1);
+  expect_ge("fault answers", tlb_faults_sent, 1);
+  expect_ge("DROP_FAULT", counter_value[`MPF_CNT_DROP_FAULT], 1);
+  expect_ge("bogus L2 answers", l2_bogus_sent, 1);
+endtask
 
-  task automatic test_kernel(string kernel);
-    string path;
-    int lines;
-    longint training_drops;
-    real coverage;
-    longint l_set;
-    start();
-    if (!$value$plusargs("TRACE=%s", path)) path = {"build/traces/", kernel, ".trace"};
-    lines = load_trace(path);
-    if (lines <= 0) begin
-      fail($sformatf("trace %s is missing or empty", path));
-      return;
+task automatic test_switch_inflight();
+  int count = 600;
+  start(1);
+  configure(CtrlAll);
+  l2_lat_min = 36;
+  l2_lat_max = 40;
+  map_context(1, count, 8192);
+  map_context(2, count, 8192);
+  push_insn(CodeBase - 8, op_lui(10, 0));
+  push_insn(CodeBase - 4, op_lui(11, 0));
+  index_loop(1, CodeBase, 0, count / 2);
+  wait_retired();
+  if (l2_outstanding() == 0) fail("no value read in flight at the switch");
+  push_switch(2);
+  index_loop(2, CodeBase, count / 2, count / 2);
+  check_end(1'b0);
+  expect_ge("answers returned after the switch", l2_late_sent, 1);
+  expect_ge("requests after the switch", issued_after_switch, 1);
+endtask
+
+task automatic test_chase_timeout();
+  int count = 600;
+  start();
+  configure(CtrlAll);
+  index_setup(1, CodeBase, count, 8192);
+  list_build(1, 80, 1'b0);
+  index_loop(1, CodeBase, 0, count / 2);
+  while (ret_q.size() > count * 6 / 4) tick();
+  l2_hold  = 1'b1;
+  tlb_hold = 1'b1;
+  list_walk(1, 40, 2);
+  index_loop(1, CodeBase, count / 2, count / 2);
+  wait_retired();
+  tick(700);
+  l2_hold  = 1'b0;
+  tlb_hold = 1'b0;
+  check_end(1'b0);
+  expect_ge("DROP_TIMEOUT", counter_value[`MPF_CNT_DROP_TIMEOUT], 1);
+endtask
+
+task automatic list_test(int nodes, int steps, bit cyclic, int idle);
+  int max_ahead = -1000;
+  int retired_node = -1;
+  start();
+  configure(CtrlAll);
+  list_build(1, nodes, cyclic);
+  list_walk(1, steps, idle);
+  vread_lines.delete();
+  // follow how far value reads run ahead of the retiring producer
+  while (ret_q.size() > 0) begin
+    tick();
+    if (s_ret_valid != 0)
+      for (int lane = 0; lane < 4; lane++)
+      if (s_ret_valid[lane] && s_ret_insn[lane*32+:32] == op_ld(10, 10, 0))
+        retired_node = list_index(s_ret_va[lane*64+:64] >> 6);
+    while (vread_lines.size() > 0) begin
+      int node = list_index(vread_lines.pop_front());
+      if (verbose) $display("VREAD node %0d, producer at node %0d", node, retired_node);
+      if (node >= 0 && retired_node >= 0 && !cyclic && node - retired_node > max_ahead)
+        max_ahead = node - retired_node;
     end
-    map_trace_pages(1);
-    watchdog_limit = 20000;
-    check_end(1'b0);
-    l_set = mpf_model_stat(StatLSet);
-    coverage = l_set == 0 ? 0.0 : 100.0 * real'(counter_value[`MPF_CNT_OBS_RECOGNIZED]) / real'(l_set);
-    training_drops = counter_value[`MPF_CNT_DROP_RECORD] + counter_value[`MPF_CNT_DROP_LINK_QUEUE] +
+  end
+  check_end();
+  if (!cyclic) $display("MEASURE %s: value reads ran %0d nodes ahead", test_name, max_ahead);
+  expect_ge("HOPS", counter_value[`MPF_CNT_HOPS], 1);
+  if (!cyclic && nodes > 20) begin
+    // one hop of slack for where the producer is counted as retired
+    expect_ge("hops ahead of the producer", max_ahead, 7);
+    expect_le("hops ahead of the producer", max_ahead, 9);
+  end
+endtask
+
+task automatic test_list_walk();
+  list_test(100, 100, 1'b0, 150);
+endtask
+
+task automatic test_list_cyclic();
+  list_test(24, 150, 1'b1, 20);
+  expect_ge("DROP_FILTER", counter_value[`MPF_CNT_DROP_FILTER], 1);
+endtask
+
+task automatic test_list_null();
+  list_test(40, 40, 1'b0, 150);
+  expect_ge("DROP_NULL", counter_value[`MPF_CNT_DROP_NULL], 1);
+endtask
+
+task automatic test_noise();
+  int loads = 0;
+  longint unsigned region = PoolBase;
+  start();
+  configure(CtrlAll);
+  map_region(1, region, 64'h10_0000);
+  for (int r = 5; r <= 12; r++) push_insn(CodeBase - 64'h100 + 4 * r, op_lui(r, 0));
+  while (loads < 10000) begin
+    int pick = int'(rnd(100));
+    longint unsigned pc = CodeBase + 4 * longint'(rnd(64));
+    int rd = 5 + int'(rnd(8));
+    int rs = 5 + int'(rnd(8));
+    if (pick < 60) begin
+      push_insn(pc, op_ld(rd, rs, 0), 2'b00, region + 8 * longint'(rnd(64'h2_0000)), rnd64());
+      loads++;
+    end else if (pick < 80) begin
+      push_insn(pc, op_add(rd, rs, 5 + int'(rnd(8))));
+    end else begin
+      push_insn(pc, op_slli(rd, rs, int'(rnd(4))));
+    end
+  end
+  check_end();
+  $display("MEASURE noise: %0d requests for %0d loads (target under %0d)",
+           issued[0] + issued[1] + issued[2], loads, loads / 1000);
+  if ((issued[0] + issued[1] + issued[2]) * 1000 >= longint'(loads))
+    fail("noise target missed: 1 or more requests per 1,000 loads");
+endtask
+
+task automatic test_latency();
+  int count = 40;
+  longint unsigned index;
+  longint unsigned target;
+  start();
+  configure(CtrlDirectOnly);
+  map_region(1, IndexBase, 64'h1000);
+  map_region(1, TargetBase, 64'h1000);
+  // training indices stay in lines 0 to 31 of one page, the probe uses line 48
+  for (int i = 0; i < count; i++) poke(1, IndexBase + 8 * i, longint'(rnd(256)));
+  poke(1, IndexBase + 8 * count, 48 * 8);
+  push_insn(CodeBase - 8, op_lui(10, 0));
+  push_insn(CodeBase - 4, op_lui(11, 0));
+  index_loop(1, CodeBase, 0, count, 3);
+  push_idle(100);
+  wait_retired();
+  tick(120);
+  index = peek(1, IndexBase + 8 * count);
+  target = TargetBase + (index << 3);
+  probe_line = pa_line_of(1, target);
+  probe_va = longint'(IndexBase + 8 * count);
+  push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase + 8 * count, index);
+  tick(40);
+  push_insn(CodeBase + 4, op_slli(6, 5, 3));
+  push_insn(CodeBase + 8, op_add(6, 6, 11));
+  push_insn(CodeBase + 12, op_ld(7, 6, 0), 2'b00, target, 0);
+  check_end();
+  $display("MEASURE latency: %0d cycles from s_ret_valid to m_l2_req_valid (target 6)",
+           probe_latency);
+  if (probe_latency < 0) fail("probe candidate never reached m_l2_req");
+  else expect_le("direct-path latency", probe_latency, 6);
+endtask
+
+task automatic test_apb_regs();
+  bit [31:0] data;
+  bit err;
+  start();
+  apb_read_ok(`MPF_REG_ID, data);
+  expect_eq("ID", longint'(data), 32'h4d50_0100);
+  apb_read_ok(`MPF_REG_CTRL, data);
+  expect_eq("CTRL reset", longint'(data), 32'h3f);
+  apb_read_ok(`MPF_REG_LIMITS, data);
+  expect_eq("LIMITS reset", longint'(data), 32'h0008_0410);
+  apb_read_ok(`MPF_REG_THRESH, data);
+  expect_eq("THRESH reset", longint'(data), 32'h00a0_4002);
+  apb_read_ok(`MPF_REG_REENABLE, data);
+  expect_eq("REENABLE reset", longint'(data), 65535);
+  apb_write_ok(`MPF_REG_LIMITS, 32'h000f_001f);
+  apb_read_ok(`MPF_REG_LIMITS, data);
+  expect_eq("LIMITS clamped", longint'(data), 32'h0008_0110);
+  apb_write_ok(`MPF_REG_LIMITS, 32'h0000_1100);
+  apb_read_ok(`MPF_REG_LIMITS, data);
+  expect_eq("LIMITS clamped low", longint'(data), 32'h0001_1001);
+  apb_write(`MPF_REG_STATUS, 0, err);
+  expect_eq("PSLVERR on STATUS write", longint'(err), 1);
+  apb_write(`MPF_REG_ID, 0, err);
+  expect_eq("PSLVERR on ID write", longint'(err), 1);
+  apb_write(12'(`MPF_REG_CNT_BASE + 4), 0, err);
+  expect_eq("PSLVERR on counter write", longint'(err), 1);
+  apb_read(12'h018, data, err);
+  expect_eq("PSLVERR on unmapped read", longint'(err), 1);
+  apb_read(12'(`MPF_REG_CNT_BASE + 4 * `MPF_NUM_CNT), data, err);
+  expect_eq("PSLVERR past the last counter", longint'(err), 1);
+  // counters count and clear
+  map_region(1, IndexBase, 64'h1000);
+  push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase, 1);
+  push_insn(CodeBase + 4, op_ld(6, 10, 0), 2'b00, IndexBase, 1);
+  push_insn(CodeBase + 8, op_ld(7, 10, 0), 2'b00, IndexBase, 1);
+  wait_retired();
+  tick(10);
+  apb_read_ok(12'(`MPF_REG_CNT_BASE + 4 * `MPF_CNT_LOADS), data);
+  expect_eq("LOADS", longint'(data), 3);
+  apb_write_ok(`MPF_REG_CTRL, 32'h13f);
+  apb_read_ok(`MPF_REG_CTRL, data);
+  expect_eq("CTRL after clear", longint'(data), 32'h3f);
+  apb_read_ok(12'(`MPF_REG_CNT_BASE + 4 * `MPF_CNT_LOADS), data);
+  expect_eq("LOADS after clear", longint'(data), 0);
+endtask
+
+// trace-driven kernels
+
+function automatic void map_trace_pages(int asid);
+  // every page a load touches, and the next pages for prefetches beyond the end
+  longint unsigned seen[longint unsigned];
+  foreach (ret_q[i]) begin
+    if (ret_q[i].kind != ItemInsn || !is_load_insn(ret_q[i].insn)) continue;
+    if (seen.exists(ret_q[i].va >> 12)) continue;
+    seen[ret_q[i].va>>12] = 1;
+    map_region(asid, ret_q[i].va & ~64'hfff, 64'h4000);
+  end
+  // the memory image holds what every load read
+  foreach (ret_q[i]) begin
+    bit [31:0] insn = ret_q[i].insn;
+    longint unsigned va = ret_q[i].va;
+    if (ret_q[i].kind != ItemInsn || insn[6:0] != 7'h03) continue;
+    if (insn[14:12] == 3'd3 && va[2:0] == 0) begin
+      poke(asid, va, ret_q[i].value);
+    end else if ((insn[14:12] == 3'd2 || insn[14:12] == 3'd6) && va[1:0] == 0) begin
+      longint unsigned word = peek(asid, va);
+      if (va[2]) word[63:32] = ret_q[i].value[31:0];
+      else word[31:0] = ret_q[i].value[31:0];
+      poke(asid, va, word);
+    end
+  end
+endfunction
+
+task automatic test_kernel(string kernel);
+  string path;
+  int lines;
+  longint training_drops;
+  real coverage;
+  longint l_set;
+  start();
+  if (!$value$plusargs("TRACE=%s", path)) path = {"build/traces/", kernel, ".trace"};
+  lines = load_trace(path);
+  if (lines <= 0) begin
+    fail($sformatf("trace %s is missing or empty", path));
+    return;
+  end
+  map_trace_pages(1);
+  watchdog_limit = 20000;
+  check_end(1'b0);
+  l_set = mpf_model_stat(StatLSet);
+  coverage = l_set == 0 ? 0.0 : 100.0 * real'(counter_value[`MPF_CNT_OBS_RECOGNIZED]) / real'(l_set);
+  training_drops = counter_value[`MPF_CNT_DROP_RECORD] + counter_value[`MPF_CNT_DROP_LINK_QUEUE] +
         counter_value[`MPF_CNT_DROP_STRIDE_QUEUE] + counter_value[`MPF_CNT_DROP_OB_EXPIRE];
-    $display("MEASURE kernel %s: %0d instructions, %0d loads, retire stalls 0, training drops %0d, coverage %0d / %0d = %0.1f%%",
-             kernel, insns_driven, user_loads_driven, training_drops, counter_value[`MPF_CNT_OBS_RECOGNIZED],
-             l_set, coverage);
-    expect_eq("training drops", training_drops, 0);
-    // a kernel without linear links (dense stride) has no coverage figure and must prefetch by stride
-    if (l_set == 0) expect_ge("stride prefetches", counter_value[`MPF_CNT_ISSUE_PF_L2], 1);
-    else if (coverage < 85.0) fail($sformatf("coverage %0.1f%% under the 85%% target", coverage));
-  endtask
+  $display(
+      "MEASURE kernel %s: %0d instructions, %0d loads, retire stalls 0, training drops %0d, coverage %0d / %0d = %0.1f%%",
+      kernel, insns_driven, user_loads_driven, training_drops,
+      counter_value[`MPF_CNT_OBS_RECOGNIZED], l_set, coverage);
+  expect_eq("training drops", training_drops, 0);
+  // a kernel without linear links (dense stride) has no coverage figure and must prefetch by stride
+  if (l_set == 0) expect_ge("stride prefetches", counter_value[`MPF_CNT_ISSUE_PF_L2], 1);
+  else if (coverage < 85.0) fail($sformatf("coverage %0.1f%% under the 85%% target", coverage));
+endtask
 
-  task automatic test_trace(string name);
-    string path;
-    int lines;
-    start();
-    if (!$value$plusargs("TRACE=%s", path)) path = {"build/traces/", name, ".trace"};
-    lines = load_trace(path);
-    if (lines <= 0) begin
-      fail($sformatf("trace %s is missing or empty", path));
-      return;
-    end
-    map_trace_pages(1);
-    watchdog_limit = 20000;
-    check_end(1'b0);
-    $display("MEASURE trace %s: %0d instructions, %0d user loads, %0d requests", name, insns_driven,
-             user_loads_driven, issued[0] + issued[1] + issued[2]);
-  endtask
-
-  task automatic test_smoke();
-    start();
-    configure(CtrlAll);
-    index_setup(1, CodeBase, 100, 1024);
-    index_loop(1, CodeBase, 0, 100);
-    check_end();
-  endtask
-
-  // Every test runs from its own initial block, which keeps each generated coroutine small
-  // enough to compile quickly.
-  string test_names[$] = '{
-      "smoke",
-      "same_cycle_raw",
-      "four_lane_chain",
-      "beta_wrap",
-      "page_cross",
-      "noncanon_null",
-      "dropped_producer",
-      "one_pc_loop",
-      "one_bank_loop",
-      "switch_traffic",
-      "reset_traffic",
-      "first_cycle",
-      "priv_perm",
-      "backpressure",
-      "switch_inflight",
-      "chase_timeout",
-      "list_walk",
-      "list_cyclic",
-      "list_null",
-      "noise",
-      "latency",
-      "apb_regs"
-  };
-  int selected = -1;
-
-  function automatic int test_number(string name);
-    foreach (test_names[i]) if (test_names[i] == name) return i;
-    if (name.len() > 7 && name.substr(0, 6) == "kernel_") return 100;
-    if (name.len() > 6 && name.substr(0, 5) == "trace_") return 101;
-    return -1;
-  endfunction
-
-  initial begin
-    wait (selected == 0);
-    test_smoke();
-    finish_test();
+task automatic test_trace(string name);
+  string path;
+  int lines;
+  start();
+  if (!$value$plusargs("TRACE=%s", path)) path = {"build/traces/", name, ".trace"};
+  lines = load_trace(path);
+  if (lines <= 0) begin
+    fail($sformatf("trace %s is missing or empty", path));
+    return;
   end
+  map_trace_pages(1);
+  watchdog_limit = 20000;
+  check_end(1'b0);
+  $display("MEASURE trace %s: %0d instructions, %0d user loads, %0d requests", name, insns_driven,
+           user_loads_driven, issued[0] + issued[1] + issued[2]);
+endtask
 
-  initial begin
-    wait (selected == 1);
-    test_same_cycle_raw();
-    finish_test();
-  end
+task automatic test_smoke();
+  start();
+  configure(CtrlAll);
+  index_setup(1, CodeBase, 100, 1024);
+  index_loop(1, CodeBase, 0, 100);
+  check_end();
+endtask
 
-  initial begin
-    wait (selected == 2);
-    test_four_lane_chain();
-    finish_test();
-  end
+// Every test runs from its own initial block, which keeps each generated coroutine small
+// enough to compile quickly.
+string test_names[$] = '{
+    "smoke",
+    "same_cycle_raw",
+    "four_lane_chain",
+    "beta_wrap",
+    "page_cross",
+    "noncanon_null",
+    "dropped_producer",
+    "one_pc_loop",
+    "one_bank_loop",
+    "switch_traffic",
+    "reset_traffic",
+    "first_cycle",
+    "priv_perm",
+    "backpressure",
+    "switch_inflight",
+    "chase_timeout",
+    "list_walk",
+    "list_cyclic",
+    "list_null",
+    "noise",
+    "latency",
+    "apb_regs"
+};
+int selected = -1;
 
-  initial begin
-    wait (selected == 3);
-    test_beta_wrap();
-    finish_test();
-  end
+function automatic int test_number(string name);
+  foreach (test_names[i]) if (test_names[i] == name) return i;
+  if (name.len() > 7 && name.substr(0, 6) == "kernel_") return 100;
+  if (name.len() > 6 && name.substr(0, 5) == "trace_") return 101;
+  return -1;
+endfunction
 
-  initial begin
-    wait (selected == 4);
-    test_page_cross();
-    finish_test();
-  end
+initial begin
+  wait (selected == 0);
+  test_smoke();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 5);
-    test_noncanon_null();
-    finish_test();
-  end
+initial begin
+  wait (selected == 1);
+  test_same_cycle_raw();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 6);
-    test_dropped_producer();
-    finish_test();
-  end
+initial begin
+  wait (selected == 2);
+  test_four_lane_chain();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 7);
-    test_one_pc_loop();
-    finish_test();
-  end
+initial begin
+  wait (selected == 3);
+  test_beta_wrap();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 8);
-    test_one_bank_loop();
-    finish_test();
-  end
+initial begin
+  wait (selected == 4);
+  test_page_cross();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 9);
-    test_switch_traffic();
-    finish_test();
-  end
+initial begin
+  wait (selected == 5);
+  test_noncanon_null();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 10);
-    test_reset_traffic();
-    finish_test();
-  end
+initial begin
+  wait (selected == 6);
+  test_dropped_producer();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 11);
-    test_first_cycle();
-    finish_test();
-  end
+initial begin
+  wait (selected == 7);
+  test_one_pc_loop();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 12);
-    test_priv_perm();
-    finish_test();
-  end
+initial begin
+  wait (selected == 8);
+  test_one_bank_loop();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 13);
-    test_backpressure();
-    finish_test();
-  end
+initial begin
+  wait (selected == 9);
+  test_switch_traffic();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 14);
-    test_switch_inflight();
-    finish_test();
-  end
+initial begin
+  wait (selected == 10);
+  test_reset_traffic();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 15);
-    test_chase_timeout();
-    finish_test();
-  end
+initial begin
+  wait (selected == 11);
+  test_first_cycle();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 16);
-    test_list_walk();
-    finish_test();
-  end
+initial begin
+  wait (selected == 12);
+  test_priv_perm();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 17);
-    test_list_cyclic();
-    finish_test();
-  end
+initial begin
+  wait (selected == 13);
+  test_backpressure();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 18);
-    test_list_null();
-    finish_test();
-  end
+initial begin
+  wait (selected == 14);
+  test_switch_inflight();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 19);
-    test_noise();
-    finish_test();
-  end
+initial begin
+  wait (selected == 15);
+  test_chase_timeout();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 20);
-    test_latency();
-    finish_test();
-  end
+initial begin
+  wait (selected == 16);
+  test_list_walk();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 21);
-    test_apb_regs();
-    finish_test();
-  end
+initial begin
+  wait (selected == 17);
+  test_list_cyclic();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 100);
-    test_kernel(test_name.substr(7, test_name.len() - 1));
-    finish_test();
-  end
+initial begin
+  wait (selected == 18);
+  test_list_null();
+  finish_test();
+end
 
-  initial begin
-    wait (selected == 101);
-    test_trace(test_name.substr(6, test_name.len() - 1));
-    finish_test();
-  end
+initial begin
+  wait (selected == 19);
+  test_noise();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 20);
+  test_latency();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 21);
+  test_apb_regs();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 100);
+  test_kernel(test_name.substr(7, test_name.len() - 1));
+  finish_test();
+end
+
+initial begin
+  wait (selected == 101);
+  test_trace(test_name.substr(6, test_name.len() - 1));
+  finish_test();
+end

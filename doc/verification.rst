@@ -1,0 +1,356 @@
+Top-level verification
+======================
+
+The top-level testbench drives ``mpf_top`` through its ports only and checks
+every request, walk and counter against a transaction-level reference model
+written in C and called over DPI-C. The model and the tests are written from
+``interface.rst`` and the PC hash. They do not depend on the internals of any
+unit.
+
+The testbench is plain SystemVerilog for Verilator 5.052. It is built once
+into ``build/tb/`` with assertions on, the bound checkers of ``rtl/sva/``
+included, and random initial state (``--x-initial unique --x-assign
+unique``). Every test runs with ``+verilator+rand+reset+2`` and a fixed
+``+verilator+seed`` and ``+SEED``, so each run is repeatable.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - File
+     - Contents
+   * - ``dv/tb/tb_top.sv``
+     - Clock, reset, the DUT, the per-cycle driver and monitor loop, watchdog.
+   * - ``dv/tb/tb_pkg.sv``
+     - DPI-C imports, item types, instruction encoders.
+   * - ``dv/tb/tb_retire.svh``
+     - Retire and context driver, trace reader.
+   * - ``dv/tb/tb_l2.svh``
+     - L2 model.
+   * - ``dv/tb/tb_tlb.svh``
+     - L2 TLB model.
+   * - ``dv/tb/tb_feedback.svh``
+     - L1D and L2 demand-hit feedback.
+   * - ``dv/tb/tb_apb.svh``
+     - APB4 driver and counter readout.
+   * - ``dv/tb/tb_scoreboard.svh``
+     - Request, walk and reset checks, end-of-test checks.
+   * - ``dv/tb/tb_tests.svh``
+     - Stimulus helpers and the tests.
+   * - ``dv/model/mpf_env.c``
+     - Page tables per ASID, the memory image, decode and the PC hash.
+   * - ``dv/model/mpf_model.c``
+     - Reference model at the RTL's sizes, candidate store.
+   * - ``dv/model/mpf_unlimited.c``
+     - Unlimited model used as the coverage baseline.
+
+All inputs change at the falling edge of ``clk`` and outputs are sampled
+0.2 ns later, so every transfer seen by a monitor happens at the next rising
+edge. Tests wait on the same falling edge and act half a cycle later, which
+keeps them free of races with the drivers.
+
+Retire model
+------------
+
+Retire traffic comes from a queue of items, filled by a test or read from a
+trace file. A trace has one retired instruction per line with five hex fields
+(``pc insn priv va value``), where ``priv`` is 0 for user, 1 for supervisor
+and 3 for machine mode, ``va`` and ``value`` are 0 for instructions that are
+not loads, and lines starting with ``#`` are comments.
+
+The driver packs the queue into retire groups. A group holds up to four
+instructions and at most two loads (``LOAD`` or ``LOAD-FP``, any privilege),
+in program order. A load is never held back for depending on a recent load,
+so a dependent load can retire in the cycle after its producer. Tests may
+insert markers that end a group, leave cycles idle, assert a context switch
+or a TLB flush in the cycle of the next group, or change the translation
+enable level. A test may raise the load limit to four to make dropped
+records. Retire is never stalled by the DUT because the tap has no ready.
+
+The same groups are passed to the reference model in the cycle they are
+driven. Groups driven while ``rst_n`` is low are not passed to the model.
+
+Environment models
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Model
+     - Behaviour
+   * - L2
+     - Accepts requests with a random ready (a percentage per test, or held
+       low). Value reads are answered after 20 to 40 cycles, out of order,
+       with the line taken from the memory image at that time. An error rate
+       can be set. Answers to reads made before a reset, switch or flush are
+       still delivered. Tests can inject answers that match no read.
+       Prefetches get no answer.
+   * - L2 TLB
+     - Accepts walks with a random ready and answers after a set latency
+       range, out of order, from the page table of the ASID in the request.
+       An unmapped page or a page marked faulting answers with a fault. R, X,
+       U and cacheable come from the page flags. Tests can hold the channel
+       and inject unmatched answers.
+   * - Feedback
+     - Remembers the physical line and ``pf_id`` of every issued prefetch.
+       When a retired user load touches such a line for the first time
+       (through the current ASID's page table), the ``pf_id`` is sent on
+       ``s_fb_l1`` for a prefetch to the L1 and on ``s_fb_l2`` otherwise, one
+       per port per cycle.
+   * - Context
+     - ``s_ctx_asid`` and ``s_ctx_xlat_en`` are levels driven every cycle.
+       A switch changes the ASID in the cycle of its pulse.
+   * - APB4
+     - Setup and access phases with the usual handshake. Reads and writes
+       report ``PSLVERR``.
+
+Page tables give every ``(ASID, VPN)`` its own physical page, so a physical
+line maps back to exactly one virtual line of an ASID. The memory image holds
+what tests and traces write, and a fixed hash of the address elsewhere.
+
+Reference model
+---------------
+
+The model keeps the dependence table with two chains and old-chain marking,
+the stamp counter, the chain-select bits with the empty-chain fallback, the
+stride table (64 sets of 4 ways, LRU) and its 16-entry training cache, the
+512-entry link table with its hysteresis bit and four slots of four betas,
+and the 16-entry observation buffer. It produces records, observations,
+stride verdicts, link ops and their candidates in program order, and the
+counters ``LOADS``, ``RECORDS``, ``DROP_RECORD``, ``OBS_RECOGNIZED``,
+``LINKS_ALLOCATED`` and ``DROP_OB_EXPIRE``.
+
+A candidate is *expected* when its existence does not depend on timing the
+specification leaves free, and *allowed* otherwise. Expected candidates are
+kept as a multiset and each can match one request. Allowed candidates form a
+set. The split is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Source
+     - Expected or allowed
+   * - Direct
+     - Expected, except when the op allocates run-ahead (suppression starts
+       when a run-ahead word returns) or lies in the self-link line while a
+       hop chase may be active. Those are allowed.
+   * - Stride
+     - Expected once the entry's previous candidate line is known, the
+       training cache has held the entry for 8 cycles, no cache or table
+       eviction has happened in the test and the run-ahead flag has been
+       steady for 8 cycles. Otherwise allowed, for every ``D`` from 1 to 16.
+   * - Run-ahead
+     - Allowed: value reads at ``a + K * stride`` for ``K`` from 1 to 16, and
+       each predicting slot's ``alpha * v + beta`` on the word read there.
+   * - Hop chase
+     - Allowed: the chain of value reads from the self-link candidate, up to
+       64 nodes or the first repeated line, and the other slots' candidates on
+       each word.
+
+Requests match on type, virtual line and ``pf_id`` bits 11 to 2. The slot
+bits are not compared, because the slot a consumer takes when several
+observations allocate in one op is not specified, and a stride way is not
+compared because the replacement order is not specified.
+
+Where the specification leaves a choice, the model takes the following one.
+An op sees the observations of older lanes of its own group and of earlier
+groups. Observations applied in one op are taken in buffer order, with the
+record's own self-observation last. A new slot takes the first invalid slot
+and starts every beta with ``Q = 0``. The chain-select bit flips when an
+existing slot mismatches and all four ``Q`` are 0 after the update. The
+hysteresis bit is set after an op when any slot's best ``Q`` is 2 or more.
+
+Unlimited model
+---------------
+
+The unlimited model follows "Modeling load address behaviour through
+recurrences", sections II and III.B, on the same retire stream. The
+dependence table keeps two chains per register, each carrying the producer
+PC, a sequence number and the value the producer instance read, so a consumer
+is always paired with the instance that fed it. The link table is keyed by
+producer and consumer PC with no limit, there is no observation buffer and
+every user load is a record. Betas are exact. A consumer load instance
+belongs to the L set when its address matched a beta whose ``Q`` was 2 or 3
+before the update. Coverage is ``OBS_RECOGNIZED`` over the size of the L set.
+
+Scoreboard
+----------
+
+Every request transferred on ``m_l2_req`` must satisfy all of:
+
+* its physical line is a page of the current ASID (or the previous one up to
+  two cycles after a switch) whose page has R, U and cacheable and no fault,
+* it matches an expected or allowed model candidate of the current context,
+  with the previous context accepted only up to two cycles after a switch,
+* its line was not requested among the previous 64 requests, counting two
+  withdrawn entries for each switch or flush,
+* a value read tag is not in use by a read the L2 has not answered,
+* it was not issued while translation was disabled, with 8 cycles of slack
+  for a level change.
+
+The request payload must hold until the transfer, and ``m_l2_req_valid``
+may fall without a transfer only within four cycles of a switch or flush.
+Every walk must carry the current ASID, use an id that is not outstanding
+and differ in VPN from the other outstanding walk. While ``rst_n`` is low
+every valid and ready output must be low, and outside reset both response
+readies must be high. A watchdog fails the test after 4,000 cycles without a
+retire, transfer, answer or register access (20,000 for trace tests).
+
+At the end of a test the testbench waits until the retire queue is empty, no
+answer is pending and both request channels have been idle for 400 cycles,
+then reads every counter over APB and checks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Counter
+     - Rule
+   * - ``LOADS``, ``RECORDS``, ``DROP_RECORD``
+     - Equal to the model.
+   * - ``ISSUE_PF_L2``, ``ISSUE_PF_L1``, ``ISSUE_VREAD``
+     - Equal to the transfers seen.
+   * - ``USEFUL_L1``, ``USEFUL_L2``
+     - Equal to the feedback sent outside reset.
+   * - ``WALKS``
+     - Equal to the walks seen.
+   * - ``DROP_RSP_UNMATCHED``, ``DROP_TLB_UNMATCHED``
+     - At least the injected unmatched answers.
+   * - ``OBS_RECOGNIZED``, ``LINKS_ALLOCATED``
+     - Equal to the model when the test asks for it and neither side lost an
+       op or an observation.
+   * - Candidate drops
+     - Expected candidates not issued must not exceed the sum of the
+       candidate drop counters (``DROP_QUEUE_*``, ``DROP_STALE`` to
+       ``DROP_FILTER``, ``DROP_TLB_STALE``, ``DROP_WITHDRAW``,
+       ``DROP_ORT_FULL``) plus four per lost link op. The drop counters must
+       not exceed the missing expected candidates plus the number of
+       allowed-only candidate events, so a test with no allowed candidates
+       checks equality.
+
+Every value read is answered because the end-of-test drain waits for the L2
+model to deliver all answers, and the watchdog fails the test if the DUT does
+not take them.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and checks beyond the scoreboard
+   * - ``same_cycle_raw``
+     - Producer, ALU op and consumer of one register in one group, 40 times.
+       ``OBS_RECOGNIZED`` and the model's direct candidates equal the hand
+       count of 35.
+   * - ``four_lane_chain``
+     - Load, shift, add with an older load's chain, dependent load in four
+       lanes of one group. ``OBS_RECOGNIZED`` equals the hand count.
+   * - ``beta_wrap``
+     - Three links whose beta lies just inside, just below and just above the
+       48-bit range. Only the first is recognized (hand count) and three links
+       are allocated.
+   * - ``page_cross``
+     - Index link over 16 pages with faulting, U=0, uncached and unmapped
+       pages, and a misaligned run-ahead producer. ``DROP_FAULT``,
+       ``DROP_PERM`` and ``DROP_CROSS`` are counted and at least 10 walks
+       are made.
+   * - ``noncanon_null``
+     - A trained pointer link fed null, non-canonical and overflowing values.
+       ``DROP_NULL`` is 10 and ``DROP_NONCANON`` is 20.
+   * - ``dropped_producer``
+     - Producer records dropped as third loads, and a consumer retiring
+       after the next producer instance has trained. ``DROP_RECORD`` equals
+       the hand count and training equals the model.
+   * - ``one_pc_loop``
+     - ``ld``, ``addi``, ``bne`` loop at 1.33 loads per cycle. No stride or
+       link queue drops, and stride prefetches keep pace.
+   * - ``one_bank_loop``
+     - Two index links with all four load PCs in bank 0 at two loads per
+       cycle. No link or stride queue drops.
+   * - ``switch_traffic``
+     - Index loop under four ASIDs with three switches in retire groups and
+       two flushes, walks in flight. Requests issue after the last switch.
+   * - ``reset_traffic``
+     - Reset alone in mid-traffic with ASID 5 and walks and reads in flight.
+       Old answers are presented from the first cycle after reset and
+       counted as unmatched, and walks after reset carry ASID 5.
+   * - ``first_cycle``
+     - Retire, switch, flush, both feedback ports, an APB read and L2 and TLB
+       answers in the first cycle after reset. All take effect (``STATUS``
+       generations, ``USEFUL_*``, ``LOADS``, unmatched counters, ``ID``).
+   * - ``priv_perm``
+     - Supervisor producers with user values, links into U=0 and uncached
+       pages, and trained links with translation disabled. Nothing issues,
+       ``DROP_PERM`` and ``DROP_XLAT_OFF`` are counted.
+   * - ``backpressure``
+     - Index loop and list walk with 40% L2 ready, 30% TLB ready, 10% L2
+       errors, faulting pages, 5 to 60 cycle walks and injected unmatched
+       answers. ``DROP_L2_ERR`` and ``DROP_FAULT`` are counted.
+   * - ``switch_inflight``
+     - Switch while value reads are in flight, with answers returning after
+       it, then traffic in the new ASID.
+   * - ``chase_timeout``
+     - L2 and TLB ready held low for over 700 cycles under run-ahead and hop
+       traffic. ``DROP_TIMEOUT`` is counted and the block drains.
+   * - ``list_walk``
+     - 100-node list, 16-byte nodes, next at +0 and value at +8, one node
+       retired every 150 cycles. Value reads run 7 to 9 nodes ahead of the
+       retiring producer and ``HOPS`` is counted.
+   * - ``list_cyclic``
+     - 24-node cyclic list walked for 150 steps. The filter ends the chase
+       (``DROP_FILTER``) and no line repeats in the window.
+   * - ``list_null``
+     - 40-node null-terminated list. The chase ends at the null page
+       (``DROP_NULL``).
+   * - ``noise``
+     - 10,000 user loads with random values and addresses over 64 PCs. Fewer
+       than 1 request per 1,000 loads.
+   * - ``latency``
+     - One producer of a trained link with a warm micro-TLB. The cycles from
+       ``s_ret_valid`` to ``m_l2_req_valid`` for its candidate are printed and
+       must be 6 or fewer.
+   * - ``apb_regs``
+     - Reset values, clamping of ``LIMITS``, ``PSLVERR`` on writes to
+       read-only and unmapped addresses, counting and ``CNT_CLEAR``.
+   * - ``kernel_*``
+     - SpMV, list, tree, hash, index sort and dense stride traces. Training
+       drops (``DROP_RECORD``, ``DROP_LINK_QUEUE``, ``DROP_STRIDE_QUEUE``,
+       ``DROP_OB_EXPIRE``) are 0 and coverage is at least 85%. The dense
+       stride kernel has no links and must issue stride prefetches instead.
+       Retire stalls are 0 by construction.
+   * - ``trace_*``
+     - The synthetic traces (random values, null and cyclic lists,
+       non-canonical pointers, index wrap, supervisor) under the scoreboard.
+
+Kernel and synthetic tests map every page a load touches (and the three
+pages after it) and fill the memory image with the values the trace read, so
+value reads return what the program loaded.
+
+Running
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Command
+     - Effect
+   * - ``make test-top``
+     - Builds the traces and the testbench, runs every test in ``TOP_TESTS``
+       in parallel, prints one ``PASS`` or ``FAIL`` line each, the measured
+       targets, and ``N passed, N failed``. Exits non-zero on any failure.
+   * - ``make test-top-<name>``
+     - Runs one test. The log is ``build/tb/<name>.log``.
+   * - ``build/tb/Vtb_top +TEST=<name> +TRACE=<file>``
+     - Runs a trace test on any trace file.
+
+``+VERBOSE`` prints every request, and the environment variable
+``MPF_MODEL_DEBUG`` prints every link op of the model.
