@@ -126,7 +126,8 @@ entry and lane 1 the highest. An allocation whose generation differs from
 with no free entry is dropped (``DROP_CHASE_FULL``). ``RUNAHEAD`` counts the
 run-ahead allocations taken. A grant moves the parked hop entry of its
 producer index to ISSUE and is ignored when no such entry is parked.
-Allocations are not taken in the cycle of a context switch.
+An allocation of the new generation in the cycle of a context switch is taken
+after the entries are cleared.
 
 Read issue
 ----------
@@ -295,3 +296,12 @@ from a reference of the chase rules in ``chase_ref.svh``. The script prints
      - Reads held in the output queue and at its input are withdrawn or
        dropped with a notice and ``DROP_TLB_STALE``, every read is answered
        once and nothing times out.
+   * - Reset in mid traffic
+     - Reset alone while a hop chase has reads in flight: answers after the
+       reset are discarded and counted, an allocation in the first cycle after
+       reset completes.
+   * - Random run-ahead
+     - About 240 allocations over 48 lines with random funct3, offsets,
+       ``alpha`` and ``beta`` and a random ``m_l2_req_ready``: every entry
+       gets exactly one word or notice, every candidate matches the reference,
+       nothing times out.

@@ -409,9 +409,8 @@ module mpf_chase (
   wire [LANES-1:0] alloc_take;
   wire [IDX_W-1:0] alloc_entry[0:LANES-1];
 
-  assign alloc_take[0] = alloc_new[0] & any_free & ~ctx_switch;
-  assign alloc_take[1]  = alloc_new[1] & any_free & ~ctx_switch &
-      ((free_low != free_high) | ~alloc_new[0]);
+  assign alloc_take[0]  = alloc_new[0] & any_free;
+  assign alloc_take[1]  = alloc_new[1] & any_free & ((free_low != free_high) | ~alloc_new[0]);
   assign alloc_entry[0] = free_low;
   assign alloc_entry[1] = free_high;
 
@@ -471,12 +470,16 @@ module mpf_chase (
         if (alloc_grant[l] & is_park[i] & hop_reg[i] & (index_reg[i] == alloc_index[l])) begin
           state_next[i] = ST_ISSUE;
         end
-        if (alloc_take[l] & (alloc_entry[l] == i[IDX_W-1:0])) begin
-          state_next[i] = ST_ISSUE;
-        end
       end
       if (ctx_switch) begin
         state_next[i] = ST_FREE;
+      end
+
+      // an allocation of the new context survives the switch
+      for (l = 0; l < LANES; l = l + 1) begin
+        if (alloc_take[l] & (alloc_entry[l] == i[IDX_W-1:0])) begin
+          state_next[i] = ST_ISSUE;
+        end
       end
     end
   end
@@ -663,8 +666,8 @@ module mpf_chase (
   end
 
   // ports
-  assign m_hop_valid       = hop_valid;
-  assign m_hop_parked      = hop_parked;
+  assign m_hop_valid       = hop_valid & {ENTRIES{rst_n}};
+  assign m_hop_parked      = hop_parked & {ENTRIES{rst_n}};
   assign m_hop_index       = hop_index;
   assign m_cevt_valid      = rst_n & cevt_valid_reg;
   assign m_cevt_index      = cevt_index_reg;

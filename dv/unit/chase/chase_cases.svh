@@ -432,6 +432,123 @@ task automatic case_tlb_flush();
   check(cnt[`MPF_CNT_DROP_TIMEOUT] == 0, "flush: no entry left to time out");
 endtask
 
+task automatic case_reset_mid_traffic();
+  slots_t slots = list_slots(48'h10_0000);
+  slots_t fresh = one_slot(48'h40);
+  int pending;
+  logic [63:0] fresh_va = 64'h0000_7800_0010;
+  start(8);
+  for (int i = 0; i < 100; i++) begin
+    mem[node_addr(i)]   = (i < 99) ? node_addr(i + 1) : 64'd0;
+    mem[node_addr(i)+8] = 64'(i);
+  end
+  mem[fresh_va] = 64'h0000_0000_0c00_0000;
+  allocate(0, `MPF_ALLOC_HOP, 9'h0a5, ctx_gen, node_addr(1), 3'd3, slots);
+  idle(1);
+  idle(70);
+
+  // reset alone, with L2 answers still owed
+  rst_n = 1'b0;
+  idle(3);
+  pending = rsp_q.size();
+  read_log.delete();
+  cand_log.delete();
+  event_kind_log.delete();
+  event_index_log.delete();
+  words_seen = 0;
+  for (int k = 0; k < `MPF_NUM_CNT; k++) cnt[k] = 0;
+  @(posedge clk);
+  #2 rst_n = 1'b1;
+
+  // allocation in the first cycle after reset
+  allocate(0, `MPF_ALLOC_RUNAHEAD, 9'h0c0, ctx_gen, fresh_va, 3'd3, fresh);
+  idle(1);
+  idle(150);
+  check(pending > 0, "reset: reads in flight at the reset");
+  check(cnt[`MPF_CNT_DROP_RSP_UNMATCHED] == pending, $sformatf(
+        "reset: old answers discarded and counted (%0d of %0d)",
+        cnt[`MPF_CNT_DROP_RSP_UNMATCHED],
+        pending
+        ));
+  check(words_seen == 1 && read_log.size() == 1, "reset: only the new read is answered");
+  check(
+      cand_log.size() == 1 && cand_log[0].va == 64'h0000_0000_0c00_0040 &&
+        cand_log[0].pf_id == {1'b1, 9'h0c0, 2'd0},
+      "reset: allocation after reset completes");
+  check(live_hops(9'h0a5, 0) == 0, "reset: hop chase cleared");
+endtask
+
+typedef struct {
+  logic [63:0] va;
+  logic [2:0] funct3;
+  slots_t slots;
+} alloc_t;
+
+// random run-ahead traffic over 48 lines: coalescing, value buffer hits, filter
+// duplicates and a full read table, with a random L2 ready
+task automatic case_random_runahead();
+  alloc_t sent[int];
+  int count = 0;
+  int bad = 0;
+  bit seen[int];
+  start(8);
+  l2_ready_mode = 1;
+  for (int line = 0; line < 48; line++) begin
+    for (int w = 0; w < 8; w++) begin
+      mem[64'h0000_8000_0000+64'(line)*64+64'(w)*8] = {$urandom(), $urandom()};
+    end
+  end
+  for (int c = 0; c < 400; c++) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if ($urandom_range(9) < 3 && count < 500) begin
+        alloc_t a;
+        int size;
+        a.funct3 = 3'($urandom_range(6));
+        size = (a.funct3 == 3'd3) ? 8 : (a.funct3[1:0] == 2'd2) ? 4 : (a.funct3[1:0] == 2'd1) ? 2 : 1;
+        a.va = 64'h0000_8000_0000 + 64'($urandom_range(47)) * 64 + 64'($urandom_range(7)) * 8 +
+            64'($urandom_range(8 / size - 1) * size);
+        a.slots.valid = 4'b0001;
+        a.slots.self_link = 4'b0000;
+        a.slots.alpha = '0;
+        a.slots.alpha[0] = 2'($urandom_range(3));
+        a.slots.beta = '0;
+        a.slots.beta[0] = {$urandom(), 16'($urandom())};
+        sent[count] = a;
+        allocate(lane, `MPF_ALLOC_RUNAHEAD, 9'(count), ctx_gen, a.va, a.funct3, a.slots);
+        count++;
+      end
+    end
+    idle(1);
+  end
+  idle(400);
+  $display("random: %0d allocations, %0d full, %0d words, %0d notices, %0d L2 reads, %0d filter",
+           count, cnt[`MPF_CNT_DROP_CHASE_FULL], cand_log.size(), note_log.size(),
+           l2_read_log.size(), cnt[`MPF_CNT_DROP_FILTER]);
+  check(cnt[`MPF_CNT_DROP_TIMEOUT] == 0, "random: no timeout");
+  check(cnt[`MPF_CNT_RUNAHEAD] + cnt[`MPF_CNT_DROP_CHASE_FULL] == count,
+        "random: every allocation taken or counted full");
+  check(cnt[`MPF_CNT_RUNAHEAD] == cand_log.size() + note_log.size(), $sformatf(
+        "random: one word or notice per entry (%0d entries, %0d words, %0d notices)",
+        cnt[`MPF_CNT_RUNAHEAD],
+        cand_log.size(),
+        note_log.size()
+        ));
+  foreach (cand_log[k]) begin
+    int id = int'(cand_log[k].pf_id[10:2]);
+    expect_t e;
+    bit has_next;
+    logic [63:0] next_va;
+    logic next_ok;
+    e.note = -1;
+    ref_candidates(ref_value(mem_word(sent[id].va), sent[id].va[2:0], sent[id].funct3),
+                   sent[id].slots, 9'(id), 0, e, has_next, next_va, next_ok);
+    if (seen.exists(id) || !same_cands('{cand_log[k]}, e.cands)) bad++;
+    seen[id] = 1;
+  end
+  check(bad == 0, $sformatf("random: candidates match the reference (%0d wrong)", bad));
+  check(cand_log.size() > count / 2, "random: most entries got a word");
+endtask
+
 task automatic run_cases();
   $display("case list_walk");
   case_list_walk();
@@ -451,4 +568,8 @@ task automatic run_cases();
   case_full_tracker();
   $display("case tlb_flush");
   case_tlb_flush();
+  $display("case reset_mid_traffic");
+  case_reset_mid_traffic();
+  $display("case random_runahead");
+  case_random_runahead();
 endtask

@@ -373,7 +373,7 @@ module tb_chase;
     l2_req_ready = (l2_ready_mode == 0) || (l2_ready_mode == 1 && $urandom_range(1) == 1);
     l2_rsp_valid = 1'b0;
     for (int k = 0; k < rsp_q.size(); k++) begin
-      if (rsp_q[k].due <= cycle) begin
+      if (rsp_q[k].due <= cycle && rst_n) begin
         l2_rsp_valid = 1'b1;
         l2_rsp_tag   = rsp_q[k].tag;
         l2_rsp_line  = rsp_q[k].line;
