@@ -1,4 +1,4 @@
-UNIT_TESTS := test-unit-xlat test-unit-regs test-unit-stride
+UNIT_TESTS := test-unit-xlat test-unit-regs test-unit-stride test-unit-chase
 
 .PHONY: test-unit $(UNIT_TESTS)
 
@@ -13,3 +13,6 @@ test-unit-regs:
 
 test-unit-stride:
 	$(MAKE) --no-print-directory -C dv/unit/stride BUILD=$(abspath $(BUILD))/stride
+
+test-unit-chase:
+	BUILD=$(abspath $(BUILD)) dv/unit/chase/run.sh
