@@ -152,18 +152,18 @@ set. The split is:
        64 nodes or the first repeated line, and the other slots' candidates on
        each word.
 
-Requests match on type, virtual line and ``pf_id`` bits 11 to 2. The slot
-bits are not compared, because the slot a consumer takes when several
-observations allocate in one op is not specified, and a stride way is not
-compared because the replacement order is not specified.
+Requests match on type, virtual line and ``pf_id``. The way bits of a stride
+``pf_id`` are not compared, because the replacement order of the stride table
+is not specified, and a value read matches on its line only.
 
-Where the specification leaves a choice, the model takes the following one.
-An op sees the observations of older lanes of its own group and of earlier
-groups. Observations applied in one op are taken in buffer order, with the
-record's own self-observation last. A new slot takes the first invalid slot
-and starts every beta with ``Q = 0``. The chain-select bit flips when an
-existing slot mismatches and all four ``Q`` are 0 after the update. The
-hysteresis bit is set after an op when any slot's best ``Q`` is 2 or more.
+The link op follows the rules of ``link.rst``. An op sees the observations of
+older lanes of its own group and of earlier groups. It takes its
+self-observation first and then the buffer's observations of its hash, newest
+first, four at most. Every visible observation of the producer leaves the
+buffer, and those not applied count as purged. Only one consumer without a
+slot takes a slot in one op. An unusable ``beta_i`` leaves ``Q = 0``. A slot
+taken in the op does not predict. The chain-select bit flips when an applied
+observation of an existing slot leaves all four ``Q`` at 0.
 
 Unlimited model
 ---------------

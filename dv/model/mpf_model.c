@@ -135,22 +135,16 @@ static const int alpha_of[4] = {1, 2, 4, 8};
 
 static int fits64(i128 x) { return x >= -((i128)1 << 63) && x < ((i128)1 << 63); }
 
-static int fits48(i128 x) { return x >= -((i128)1 << 47) && x < ((i128)1 << 47); }
+static int fits48(i128 x) { return x > -((i128)1 << 47) && x < ((i128)1 << 47); }
 
 static int stamp_age(uint16_t stamp) { return (m.stamp - stamp) & 1023; }
-
-static int younger(uint16_t a, uint16_t b) {
-  int diff = (a - b) & 1023;
-  return diff >= 1 && diff <= 511;
-}
 
 // candidate store
 
 static uint64_t cand_key(int epoch, int type, uint64_t line, int pf_id) {
-  // The slot a consumer takes when several observations allocate in one op is not specified, so
-  // link candidates match on index and line. Stride ways are left out for the same reason.
+  // stride ways are left out because the replacement order is not specified
   if (type == REQ_VREAD) pf_id = 0;
-  else pf_id &= 0xffc;
+  else if (!((pf_id >> 11) & 1)) pf_id &= 0xffc;
   uint64_t key = mix64(line) ^ ((uint64_t)(epoch & 0xffff) << 40 | (uint64_t)type << 32 | (uint64_t)pf_id);
   return mix64(key) | 1;
 }
@@ -389,45 +383,31 @@ static int best_alpha(const slot_t *s) {
   return best;
 }
 
-static int slot_for(link_entry_t *e, uint16_t consumer) {
-  for (int i = 0; i < 4; i++)
-    if (e->slot[i].valid && e->slot[i].consumer == consumer) return i;
-  for (int i = 0; i < 4; i++)
-    if (!e->slot[i].valid) return i;
-  int lowest = 0;
-  for (int i = 1; i < 4; i++)
-    if (e->slot[i].q[best_alpha(&e->slot[i])] < e->slot[lowest].q[best_alpha(&e->slot[lowest])]) lowest = i;
-  return lowest;
-}
-
 static int beta_matches(const slot_t *s, int alpha_index, uint64_t va, uint64_t last) {
   i128 beta = (i128)(int64_t)va - (i128)alpha_of[alpha_index] * (int64_t)last;
   return fits48(beta) && s->usable[alpha_index] && s->beta[alpha_index] == (int64_t)beta;
 }
 
-static void apply_obs(link_entry_t *e, const obs_t *o) {
-  int index = slot_for(e, o->consumer);
+static void apply_obs(link_entry_t *e, const obs_t *o, int index) {
   slot_t *s = &e->slot[index];
   int fresh = !(s->valid && s->consumer == o->consumer);
-  int mismatch = 0;
   int recognized = 0;
   for (int i = 0; i < 4; i++) {
     i128 beta = (i128)(int64_t)o->va - (i128)alpha_of[i] * (int64_t)e->last;
-    int in48 = fits48(beta);
+    int usable = fits48(beta);
     if (!fresh && beta_matches(s, i, o->va, e->last)) {
       if (s->q[i] >= 2) recognized = 1;
       if (s->q[i] < 3) s->q[i]++;
       continue;
     }
-    mismatch = 1;
-    s->q[i] = fresh ? 0 : (s->q[i] > 0 ? s->q[i] - 1 : 0);
-    s->beta[i] = in48 ? (int64_t)beta : 0;
-    s->usable[i] = in48;
+    s->q[i] = (fresh || !usable) ? 0 : (s->q[i] > 0 ? s->q[i] - 1 : 0);
+    s->beta[i] = usable ? (int64_t)beta : 0;
+    s->usable[i] = usable;
   }
   s->valid = 1;
   s->consumer = o->consumer;
   if (recognized) m.counter[CNT_OBS_RECOGNIZED]++;
-  if (!fresh && mismatch && !s->q[0] && !s->q[1] && !s->q[2] && !s->q[3]) m.csel[o->consumer & 0xff] ^= 1;
+  if (!fresh && !s->q[0] && !s->q[1] && !s->q[2] && !s->q[3]) m.csel[o->consumer & 0xff] ^= 1;
 }
 
 static void allow_hop_chain(int index, const link_entry_t *e, const int *pred, int self, uint64_t start, int funct3) {
@@ -496,26 +476,50 @@ static void link_op(const record_t *r, const verdict_t *v) {
     return;
   }
 
-  // observations of the instance in the entry
-  obs_t applied[17];
+  // candidate observations: the self-observation, then the buffer newest first, four at most
+  obs_t taken[4];
+  int taken_count = 0;
+  if (self_obs) taken[taken_count++] = r->obs;
+  for (int i = m.ob_count - 1; i >= 0 && taken_count < 4; i--)
+    if (m.ob[i].hash == r->hash) taken[taken_count++] = m.ob[i];
+
+  // every visible observation of the producer leaves the buffer, applied or purged
+  obs_t applied[4];
+  int applied_slot[4];
   int applied_count = 0;
+  int visible = self_obs;
   for (int i = 0; i < m.ob_count;) {
-    if (m.ob[i].hash != r->hash) {
-      i++;
-    } else if (m.ob[i].stamp == e->stamp) {
-      applied[applied_count++] = m.ob[i];
-      ob_remove(i);
-    } else if (younger(e->stamp, m.ob[i].stamp)) {
-      m.counter[CNT_DROP_OB_PURGE]++;
+    if (m.ob[i].hash == r->hash) {
+      visible++;
       ob_remove(i);
     } else {
       i++;
     }
   }
-  if (self_obs) {
-    if (r->obs.stamp == e->stamp) applied[applied_count++] = r->obs;
-    else m.counter[CNT_DROP_OB_PURGE]++;
+  int new_slot = -1;
+  int used[4] = {0};
+  for (int i = 0; i < taken_count; i++) {
+    if (taken[i].stamp != e->stamp) continue;
+    int slot = -1;
+    for (int k = 0; k < 4; k++)
+      if (e->slot[k].valid && e->slot[k].consumer == taken[i].consumer) slot = k;
+    if (slot < 0) {
+      if (new_slot >= 0) continue;
+      for (int k = 0; k < 4 && slot < 0; k++)
+        if (!e->slot[k].valid && !used[k]) slot = k;
+      if (slot < 0)
+        for (int k = 0; k < 4; k++)
+          if (!used[k] && (slot < 0 || e->slot[k].q[best_alpha(&e->slot[k])] <
+                                           e->slot[slot].q[best_alpha(&e->slot[slot])]))
+            slot = k;
+      if (slot < 0) continue;
+      new_slot = slot;
+    }
+    used[slot] = 1;
+    applied_slot[applied_count] = slot;
+    applied[applied_count++] = taken[i];
   }
+  m.counter[CNT_DROP_OB_PURGE] += visible - applied_count;
 
   // predictions from the entry as read
   int pred[4] = {0};
@@ -523,7 +527,7 @@ static void link_op(const record_t *r, const verdict_t *v) {
   int self = -1;
   for (int k = 0; k < 4; k++) {
     const slot_t *s = &e->slot[k];
-    if (!s->valid) continue;
+    if (!s->valid || k == new_slot) continue;
     int best = best_alpha(s);
     if (s->q[best] < 2 || !s->usable[best]) continue;
     int ok = 1;
@@ -598,7 +602,7 @@ static void link_op(const record_t *r, const verdict_t *v) {
   }
 
   // training
-  for (int i = 0; i < applied_count; i++) apply_obs(e, &applied[i]);
+  for (int i = 0; i < applied_count; i++) apply_obs(e, &applied[i], applied_slot[i]);
   e->hyst = 0;
   for (int k = 0; k < 4; k++)
     if (e->slot[k].valid && e->slot[k].q[best_alpha(&e->slot[k])] >= 2) e->hyst = 1;
