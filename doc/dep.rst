@@ -305,10 +305,12 @@ The network runs in four steps.
    higher ranked copy first, then the lower item number, so the order is
    strict.
 4. Selection. Among the present members (member and valid), the youngest is
-   the item with no present member above it. The second is the item that has
-   a present member above it with a different ``{hash, stamp}``, while all
-   the present members above it share one ``{hash, stamp}``. Each result is
-   an AND-OR over the 19 items.
+   the item with no present member above it. An item *has a rival* when a
+   present member above it has a different ``{hash, stamp}``. The second is
+   the item that has a rival while no present member above it has one. Both
+   tests are a reduction over the 19 items, so the second is found in
+   parallel with the youngest, and each result is an AND-OR over the 19
+   items.
 
 Because a lane's two youngest chains are the same whether its sources are
 merged first or all at once, the network gives the serial result. The table

@@ -72,37 +72,33 @@ module mpf_dep_select #(
   // two youngest per lane
   generate
     for (lane = 0; lane < `MPF_LANES; lane = lane + 1) begin : g_lane
-      wire    [  ITEMS-1:0] present;
-      reg     [  ITEMS-1:0] pick_youngest;
-      reg     [  ITEMS-1:0] pick_second;
-      reg     [  ITEMS-1:0] above;
-      reg                   above_other;
-      reg                   above_split;
-      reg     [CHAIN_W-1:0] lane_youngest;
-      reg     [CHAIN_W-1:0] lane_second;
-      integer               x;
-      integer               y;
-      integer               m;
+      wire    [      ITEMS-1:0] present;
+      reg     [      ITEMS-1:0] pick_youngest;
+      reg     [      ITEMS-1:0] pick_second;
+      reg     [ITEMS*ITEMS-1:0] above;
+      reg     [      ITEMS-1:0] above_other;
+      reg     [    CHAIN_W-1:0] lane_youngest;
+      reg     [    CHAIN_W-1:0] lane_second;
+      integer                   x;
+      integer                   y;
+      integer                   m;
 
       for (a = 0; a < ITEMS; a = a + 1) begin : g_present
         assign present[a] = member[lane*ITEMS+a] && item[a*CHAIN_W+VALID_BIT];
       end
 
-      // an item is second when every present item above it is one chain that differs from it
+      // an item is second when it has a different chain above it, and no item above it has one
       always @* begin
         for (x = 0; x < ITEMS; x = x + 1) begin
           for (y = 0; y < ITEMS; y = y + 1) begin
-            above[y] = present[y] && beats[y*ITEMS+x];
+            above[x*ITEMS+y] = present[y] && beats[y*ITEMS+x];
           end
+          pick_youngest[x] = present[x] && above[x*ITEMS+:ITEMS] == 0;
+          above_other[x]   = |(above[x*ITEMS+:ITEMS] & ~same[x*ITEMS+:ITEMS]);
+        end
 
-          above_other = |(above & ~same[x*ITEMS+:ITEMS]);
-          above_split = 1'b0;
-          for (y = 0; y < ITEMS; y = y + 1) begin
-            above_split = above_split || (above[y] && |(above & ~same[y*ITEMS+:ITEMS]));
-          end
-
-          pick_youngest[x] = present[x] && above == 0;
-          pick_second[x]   = present[x] && above_other && !above_split;
+        for (x = 0; x < ITEMS; x = x + 1) begin
+          pick_second[x] = present[x] && above_other[x] && !(|(above[x*ITEMS+:ITEMS] & above_other));
         end
       end
 
