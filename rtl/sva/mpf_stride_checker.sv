@@ -166,8 +166,14 @@ module mpf_stride_checker #(
   end
 
   // outputs in and after reset
+  logic clocked_reg = 1'b0;
+
+  always @(posedge clk) clocked_reg <= 1'b1;
+
   a_quiet_after_reset :
-  assert property (@(posedge clk) !$past(rst_n) |-> m_verdict_valid == '0 && !m_cand_valid);
+  assert property (@(posedge clk) clocked_reg && !$past(
+      rst_n
+  ) |-> m_verdict_valid == '0 && !m_cand_valid);
 
   a_cand_pf_id :
   assert property (@(posedge clk) disable iff (!rst_n)
