@@ -34,6 +34,8 @@ a 16-entry observation buffer (OB) until that op.
      - Line merge and the direct candidate buffer of one bank
    * - ``mpf_link_count``
      - Carries event counts above 7 per cycle over to later cycles
+   * - ``mpf_link_add``
+     - Carry-select adder used for every sum of 64 bits or more
 
 Entry format
 ------------
@@ -252,18 +254,22 @@ the head, which is then its cycle 1.
      - Stride verdict of a bypassed op arrives. Slot match, slot choice,
        compare and ``Q`` update, write-back to the RAM. Best ``alpha`` on the
        old ``Q`` and four ``alpha * V + beta`` sums. ``K * stride`` by shift
-       and add and the run-ahead address. Allocation, notice, probe and flips
-       registered.
+       and add. Notice, probe and flips registered.
    * - 4
      - Line merge. The first direct candidate leaves on ``m_cand`` when the
-       bank's candidate buffer is empty. Allocation, probe, notice and flip
-       outputs are valid.
+       bank's candidate buffer is empty. Probe, notice and flip outputs are
+       valid. Run-ahead address ``VA + K * stride``.
+   * - 5
+     - Allocation output valid.
 
 For a bypassed op a direct candidate is therefore on ``m_cand`` in cycle 4,
 which is the cycle the block budget gives to the candidate queue in mpf_xlat.
 Note that ``m_cand`` is combinational from the cycle-4 registers through the
 line compare and the buffer bypass (about 0.5 ns), which mpf_xlat's input
-logic must allow for. Every other output comes straight from a register.
+logic must allow for. Every other output comes straight from a register. The
+allocation leaves one cycle after the probe of the same op, because the
+run-ahead address is added in cycle 4. A hop or grant allocation waits with it
+so that allocations stay in op order.
 
 The stride verdict of a record arrives two cycles after it on the same lane.
 A bypassed op takes it from ``s_verdict_*`` in cycle 3. For a queued record

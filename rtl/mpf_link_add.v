@@ -2,7 +2,7 @@
 
 module mpf_link_add #(
     parameter integer WIDTH = 68,
-    parameter integer BLOCK = 17
+    parameter integer BLOCK = 9
 ) (
     input  wire [WIDTH-1:0] a,
     input  wire [WIDTH-1:0] b,

@@ -328,7 +328,7 @@ module mpf_link_bank #(
     for (gi = 0; gi < S * A; gi = gi + 1) begin : g_sub
       mpf_link_add #(
           .WIDTH(SUM_W),
-          .BLOCK(SUM_W / 4)
+          .BLOCK(9)
       ) u_sub (
           .a  (sub_a[gi*SUM_W+:SUM_W]),
           .b  (sub_b[gi*SUM_W+:SUM_W]),
@@ -629,7 +629,7 @@ module mpf_link_bank #(
 
   mpf_link_add #(
       .WIDTH(SUM_W),
-      .BLOCK(SUM_W / 4)
+      .BLOCK(9)
   ) u_ahead (
       .a  ({{(SUM_W - VW) {ahead_va_reg[VW-1]}}, ahead_va_reg}),
       .b  ({{(SUM_W - KS_W) {ahead_k_stride_reg[KS_W-1]}}, ahead_k_stride_reg}),

@@ -248,7 +248,7 @@ module mpf_link_update #(
     for (gs = 0; gs < S; gs = gs + 1) begin : g_sum
       mpf_link_add #(
           .WIDTH(SUM_W),
-          .BLOCK(SUM_W / 4)
+          .BLOCK(9)
       ) u_sum (
           .a  (add_a[gs*SUM_W+:SUM_W]),
           .b  (add_b[gs*SUM_W+:SUM_W]),
