@@ -578,6 +578,25 @@ Prefetch identifier
      - 0
      - 0
 
+Accuracy monitor
+----------------
+
+The accuracy monitor counts, for up to 64 links (link ``pf_id``, bit 11 set),
+the prefetches issued and the useful ones reported on ``s_fb_l1`` and
+``s_fb_l2``. Value reads are not counted. A link's window closes at its 16th
+issue. Feedback is then collected for ``MPF_ACC_SETTLE`` (256) more cycles
+before the verdict, because the first demand hit on a prefetched line comes
+long after the issue when a link runs ahead. Issues during the settle time
+are not counted. A link whose useful count is below ``THRESH.LINK`` at the
+verdict is disabled for ``REENABLE`` cycles, and its candidates are dropped
+(``DROP_DISABLED``). Otherwise, and after a re-enable, a new window starts.
+
+Global issued and useful counts run over epochs of 512 prefetch issues of
+every source. At the end of an epoch, an accuracy below ``THRESH.LOW`` / 256
+halves the K limit (minimum 1) and the D limit (minimum 1), and an accuracy
+above ``THRESH.HIGH`` / 256 raises each by one, up to ``LIMITS.K_MAX`` and
+``LIMITS.D``. Both limits start at their register values after reset.
+
 Context switch
 --------------
 
@@ -736,8 +755,8 @@ Numbers
    * - Output queue
      - 2
      - ``MPF_OUTQ_DEPTH``
-   * - Accuracy table, issues before a verdict, epoch
-     - 64, 16, 512
+   * - Accuracy table, issues before a verdict, settle time, epoch
+     - 64, 16, 256 cycles, 512
      - ``MPF_ACC_*``
    * - Direct-path latency target
      - 6 cycles

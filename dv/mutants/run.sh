@@ -52,11 +52,18 @@ tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind operator ol
   if [ "$#" -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then
     continue
   fi
-  case "$status" in removed*) continue ;; esac
+  case "$status" in removed* | waived*) continue ;; esac
   printf '%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$old" "$new" "$target"
 done | xargs -0 -n 5 -P "$jobs" bash -c 'run_one "$@"' _ | sort >"$work/results.tsv"
 
 cat "$work/results.tsv"
+waived=$(tail -n +2 "$table" | awk -F'\t' '$10 ~ /^waived/' | wc -l)
 killed=$(grep -c $'\tkilled$' "$work/results.tsv")
 other=$(grep -vc $'\tkilled$' "$work/results.tsv")
-echo "mutants: $killed killed, $other not killed"
+echo "mutants: $killed killed, $other not killed, $waived waived"
+if [ "$waived" -gt 2 ]; then
+  echo "mutants: more than two waived rows"
+  other=$((other + 1))
+fi
+echo "$killed passed, $other failed"
+[ "$other" -eq 0 ]
