@@ -439,6 +439,11 @@ Candidates
      - See `Stride table`_.
 
 When ``CTRL.L1_EN`` is 0, direct candidates issue as prefetches to the L2.
+When ``CTRL.DIRECT_EN`` is 0 the link table forms no direct candidates, and
+when ``CTRL.RUNAHEAD_EN`` or ``CTRL.HOP_EN`` is 0 it makes no allocation of
+that kind, so nothing is counted for them. Stride candidates are still formed
+while ``CTRL.STRIDE_EN`` is 0 and are dropped at the checks
+(``DROP_DISABLED``), as is every candidate while ``CTRL.EN`` is 0.
 
 Run-ahead and hop chases
 ~~~~~~~~~~~~~~~~~~~~~~~~
