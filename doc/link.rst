@@ -381,14 +381,37 @@ the totals are exact.
 Timing
 ------
 
-The compare-and-update loop was estimated from its logic depth, not from
-synthesis: write-back register and forward multiplexer (0.1 ns), 16-bit
-consumer hash compare (0.2 ns), slot choice (0.3 ns), routing of ``beta_i``
-to the slot (0.15 ns), 48-bit compare (0.25 ns), ``Q`` update and confidence
-(0.2 ns) and the write-data multiplexer (0.1 ns), about 1.3 ns plus register
-overhead against the 2.5 ns cycle at the slow corner. The longest paths of the
-unit are outside the loop: RAM data to the 68-bit subtraction in cycle 2 and
-the ``alpha * V + beta`` sums in cycle 3, each about 2 ns.
+Sums of 64 bits or more (the 16 ``beta_i`` subtractions, the four candidate
+sums and the run-ahead address) use the carry-select adder ``mpf_link_add``
+with 9-bit blocks, because a plain 68-bit ripple sum does not fit a cycle.
+
+``mpf_link_update`` was mapped alone with Yosys and ABC to the ASAP7 RVT
+slow-corner libraries and sized with the OpenROAD resizer, without wire load.
+
+.. list-table:: Paths of the third stage (slow corner, no wires)
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Path
+     - Target
+     - Reached
+   * - Compare-and-update loop, slots to updated slots
+     - 1.4 ns
+     - 1.44 ns
+   * - Slots to the hysteresis bit
+     - 1.4 ns
+     - 1.51 ns
+   * - Slots to candidate address and ``va_ok``
+     - 2.5 ns
+     - 2.22 ns
+
+The forward multiplexer in front of the loop and the write-data multiplexer
+behind it add about 0.15 ns, so the loop needs about 1.7 ns of the 2.5 ns
+cycle. The candidate sum leaves about 0.15 ns for wires. The second stage has
+not been timed as a whole. Its longest path runs from the OB through candidate
+compare, the newest-first ranking and the 16-way selection into the
+``beta_i`` subtraction, which is estimated at 2.2 to 2.5 ns and is the first
+place to look if the unit misses 400 MHz.
 
 Verification
 ------------
