@@ -78,7 +78,7 @@ Ports
    * - ``m_rec_int``
      - out
      - 2
-     - Producer-capable: a user-mode integer load with ``rd != x0``.
+     - Integer load (LOAD). Zero for an FP load, which is never a producer.
    * - ``m_rec_stamp``
      - out
      - 2 x 10
@@ -215,28 +215,31 @@ when they are written, and an observation reads them by position.
 Stamps
 ~~~~~~
 
-The 10-bit stamp counter holds the stamp of the next producer-capable load. It
-advances by one for every user-mode integer load with ``rd != x0``, in lane
-order, whether or not the load's record is dropped. A producer-capable record
-carries its own stamp. A record with ``m_rec_int = 0`` (FP load, or integer
-load with ``rd = x0``) carries the counter value at its lane, which is the
-stamp the next producer-capable load will take. The counter is cleared by
-reset and keeps counting across context switches, so a link entry stamp
-written before a switch cannot be matched by a new load of the same producer
-PC.
+The 10-bit stamp counter holds the last stamp given out. Every user-mode
+integer load with ``rd != x0`` advances it by one, in lane order, and takes
+the new value as its stamp, whether or not its record is dropped. A record of
+any other load (FP load, or integer load with ``rd = x0``) carries the counter
+value as older lanes of its group left it. The counter is cleared by reset, so
+the first load after reset has stamp 1. It keeps counting across context
+switches, so a link entry stamp written before a switch is not matched by a
+new load of the same producer PC.
 
 Ranking and old chains
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A chain ``a`` ranks above a chain ``b`` when the first rule that tells them
-apart says so:
+The age of a chain is ``(c - stamp) mod 1024``, with ``c`` the counter after
+the group. A chain ``a`` ranks above a chain ``b`` when the first rule that
+tells them apart says so:
 
 1. A young chain ranks above an old chain.
-2. Two young chains: ``a`` ranks above when ``(a.stamp - b.stamp) mod 1024``
-   is in 1 to 511.
-3. Two old chains: ``a`` ranks above when ``a.stamp > b.stamp`` as unsigned
-   numbers.
-4. Equal stamps: ``a`` ranks above when ``a.hash > b.hash``.
+2. The smaller age ranks above.
+3. Equal stamps: ``a`` ranks above when ``a.hash > b.hash``.
+
+For young chains rule 2 is the circular order (``a`` is younger when
+``(a.stamp - b.stamp) mod 1024`` is in 1 to 511). In hardware a table stamp
+above ``c`` is *wrapped* and older than every stamp at or below ``c``, and two
+stamps on the same side compare as unsigned numbers. A new chain of the group
+ranks above every table chain.
 
 When a group moves bits 9:8 of the counter to a new quarter ``q``, every chain
 whose stamp bits 9:8 equal ``(q + 2) mod 4`` is marked old in that group's DT
@@ -244,7 +247,8 @@ cycle. The mark is applied before the group's own selection, to the chains in
 the table and to the copies the group makes of them, so a chain that is
 marked takes part in that selection as old. The new chains of the group are
 never in that quarter and stay young. With this rule every young chain in the
-table has an age of 1 to 511 stamps, which keeps rule 2 a total order.
+table is at most 511 stamps behind the counter, which keeps rule 2 the
+circular order for young chains.
 
 Update rules
 ~~~~~~~~~~~~
@@ -413,8 +417,7 @@ The bound checker ``rtl/sva/mpf_dep_checker.sv`` asserts:
    * - ``a_observation_has_record``
      - No observation without its record.
    * - ``a_record_stamps_in_order``
-     - Lane 1 stamp minus lane 0 stamp is 0 to 3, and not 0 when lane 0 is
-       producer-capable.
+     - Lane 1 stamp minus lane 0 stamp is 0 to 3.
    * - ``a_record_gen_current_0``, ``_1``
      - Record generation equals ``m_ctx_gen``.
    * - ``a_gen_steps_with_switch``
@@ -425,8 +428,8 @@ The bound checker ``rtl/sva/mpf_dep_checker.sv`` asserts:
        ``a_chain0_younger``
      - Table invariants on every register.
    * - ``a_young_within_window``
-     - Every young chain is 1 to 511 stamps older than the counter of its
-       DT cycle.
+     - Every young chain is 0 to 511 stamps behind the counter the table was
+       written with.
    * - ``a_controls_known``, ``a_record_*_known``, ``a_observation_*_known``
      - No unknown value on control outputs, or on payloads while valid.
 

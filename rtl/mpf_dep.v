@@ -164,7 +164,8 @@ module mpf_dep (
 
     for (i = 0; i < `MPF_LANES; i = i + 1) begin
       in_stamp[i*`MPF_STAMP_W+:`MPF_STAMP_W] = stamp_reg +
-          {{(`MPF_STAMP_W - 2) {1'b0}}, chain_before[i*2+:2]};
+          {{(`MPF_STAMP_W - 2) {1'b0}}, chain_before[i*2+:2]} +
+          {{(`MPF_STAMP_W - 1) {1'b0}}, in_chain_load[i]};
     end
 
     stamp_next = stamp_reg + {{(`MPF_STAMP_W - COUNT_W) {1'b0}}, chain_total};
@@ -197,7 +198,7 @@ module mpf_dep (
           rec_value_next[k*`MPF_XLEN+:`MPF_XLEN] = s_ret_value[i*`MPF_XLEN+:`MPF_XLEN];
           rec_funct3_next[k*`MPF_FUNCT3_W+:`MPF_FUNCT3_W] =
               in_funct3[i*`MPF_FUNCT3_W+:`MPF_FUNCT3_W];
-          rec_int_next[k] = in_chain_load[i];
+          rec_int_next[k] = in_cls[i*2+:2] == CLS_LOAD;
           rec_stamp_next[k*`MPF_STAMP_W+:`MPF_STAMP_W] = in_stamp[i*`MPF_STAMP_W+:`MPF_STAMP_W];
         end
       end
@@ -425,6 +426,7 @@ module mpf_dep (
       .CHAIN_W(CHAIN_W),
       .ITEMS  (ITEMS)
   ) u_select (
+      .counter (stamp_reg),
       .item    (item),
       .member  (member),
       .youngest(youngest),

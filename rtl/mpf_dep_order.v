@@ -4,9 +4,11 @@ module mpf_dep_order (
     input wire [`MPF_HASH_W-1:0] a_hash,
     input wire [`MPF_STAMP_W-1:0] a_stamp,
     input wire a_old,
+    input wire a_wrapped,
     input wire [`MPF_HASH_W-1:0] b_hash,
     input wire [`MPF_STAMP_W-1:0] b_stamp,
     input wire b_old,
+    input wire b_wrapped,
 
     output wire a_beats_b,
     output wire b_beats_a,
@@ -18,10 +20,9 @@ module mpf_dep_order (
   wire hash_equal = a_hash == b_hash;
   wire hash_greater = a_hash > b_hash;
 
-  // young chains compare circularly, old chains by raw stamp
-  wire a_younger = !stamp_equal && !difference[`MPF_STAMP_W-1];
+  // smaller age behind the counter ranks higher, and a wrapped stamp is the older one
   wire a_above_raw = !stamp_equal && !difference[`MPF_STAMP_W];
-  wire a_stamp_greater = a_old ? a_above_raw : a_younger;
+  wire a_stamp_greater = a_wrapped == b_wrapped ? a_above_raw : b_wrapped;
 
   wire a_greater = (!a_old && b_old) ||
       (a_old == b_old && (a_stamp_greater || (stamp_equal && hash_greater)));

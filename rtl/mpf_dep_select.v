@@ -4,6 +4,7 @@ module mpf_dep_select #(
     parameter integer CHAIN_W = 2 + `MPF_HASH_W + `MPF_STAMP_W,
     parameter integer ITEMS   = 5 * `MPF_LANES - 1
 ) (
+    input  wire [      `MPF_STAMP_W-1:0] counter,
     input  wire [     ITEMS*CHAIN_W-1:0] item,
     input  wire [  `MPF_LANES*ITEMS-1:0] member,
     output wire [`MPF_LANES*CHAIN_W-1:0] youngest,
@@ -23,6 +24,15 @@ module mpf_dep_select #(
   genvar b;
   genvar lane;
 
+  // stamps above the counter are more than one lap behind it
+  wire [TABLE_ITEMS-1:0] wrapped;
+
+  generate
+    for (a = 0; a < TABLE_ITEMS; a = a + 1) begin : g_wrap
+      assign wrapped[a] = item[a*CHAIN_W+:`MPF_STAMP_W] > counter;
+    end
+  endgenerate
+
   // pairwise order
   generate
     for (a = 0; a < ITEMS; a = a + 1) begin : g_row
@@ -38,9 +48,11 @@ module mpf_dep_select #(
               .a_hash   (item[a*CHAIN_W+HASH_LSB+:`MPF_HASH_W]),
               .a_stamp  (item[a*CHAIN_W+:`MPF_STAMP_W]),
               .a_old    (item[a*CHAIN_W+OLD_BIT]),
+              .a_wrapped(wrapped[a]),
               .b_hash   (item[b*CHAIN_W+HASH_LSB+:`MPF_HASH_W]),
               .b_stamp  (item[b*CHAIN_W+:`MPF_STAMP_W]),
               .b_old    (item[b*CHAIN_W+OLD_BIT]),
+              .b_wrapped(wrapped[b]),
               .a_beats_b(a_beats_b),
               .b_beats_a(b_beats_a),
               .same     (equal)

@@ -82,10 +82,10 @@ module mpf_dep_checker #(
           (chain0[OLD_BIT] || gap == 0 || gap[`MPF_STAMP_W-1])) begin
         chain_order = 1'b1;
       end
-      if (chain0[VALID_BIT] && !chain0[OLD_BIT] && (age0 == 0 || age0[`MPF_STAMP_W-1])) begin
+      if (chain0[VALID_BIT] && !chain0[OLD_BIT] && age0[`MPF_STAMP_W-1]) begin
         young_too_old = 1'b1;
       end
-      if (chain1[VALID_BIT] && !chain1[OLD_BIT] && (age1 == 0 || age1[`MPF_STAMP_W-1])) begin
+      if (chain1[VALID_BIT] && !chain1[OLD_BIT] && age1[`MPF_STAMP_W-1]) begin
         young_too_old = 1'b1;
       end
     end
@@ -111,8 +111,7 @@ module mpf_dep_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (m_rec_obs_valid & ~m_rec_valid) == '0);
 
   a_record_stamps_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_rec_valid[1] |-> stamp_step <= 3 && (!m_rec_int[0] || stamp_step != 0));
+  assert property (@(posedge clk) disable iff (!rst_n) m_rec_valid[1] |-> stamp_step <= 3);
 
   a_record_gen_current_0 :
   assert property (@(posedge clk) disable iff (!rst_n)

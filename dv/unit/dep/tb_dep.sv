@@ -108,23 +108,20 @@ module tb_dep;
     return folded;
   endfunction
 
-  // a ranks above b: young over old, young by circular age, old by raw stamp, then hash
-  function automatic bit ranks_above(chain_t a, chain_t b);
-    logic [`MPF_STAMP_W-1:0] age;
+  // a ranks above b: young over old, then smaller age behind the counter after the group, then hash
+  function automatic bit ranks_above(chain_t a, chain_t b, logic [`MPF_STAMP_W-1:0] counter);
+    logic [`MPF_STAMP_W-1:0] age_a;
+    logic [`MPF_STAMP_W-1:0] age_b;
     if (!a.old && b.old) return 1'b1;
     if (a.old && !b.old) return 1'b0;
-    if (a.stamp != b.stamp) begin
-      if (!a.old) begin
-        age = a.stamp - b.stamp;
-        return age >= 1 && age <= 511;
-      end
-      return a.stamp > b.stamp;
-    end
+    age_a = counter - a.stamp;
+    age_b = counter - b.stamp;
+    if (age_a != age_b) return age_a < age_b;
     return a.hash > b.hash;
   endfunction
 
-  function automatic void pick_two(input chain_t pool[$], output chain_t first,
-                                   output chain_t next);
+  function automatic void pick_two(input chain_t pool[$], input logic [`MPF_STAMP_W-1:0] counter,
+                                   output chain_t first, output chain_t next);
     chain_t kept[$];
     int match;
     kept = {};
@@ -135,14 +132,14 @@ module tb_dep;
         if (kept[m].hash == pool[n].hash && kept[m].stamp == pool[n].stamp) match = m;
       end
       if (match < 0) kept.push_back(pool[n]);
-      else if (ranks_above(pool[n], kept[match])) kept[match] = pool[n];
+      else if (ranks_above(pool[n], kept[match], counter)) kept[match] = pool[n];
     end
     first = '0;
     next  = '0;
-    foreach (kept[m]) if (!first.valid || ranks_above(kept[m], first)) first = kept[m];
+    foreach (kept[m]) if (!first.valid || ranks_above(kept[m], first, counter)) first = kept[m];
     foreach (kept[m]) begin
       if (kept[m] == first) continue;
-      if (!next.valid || ranks_above(kept[m], next)) next = kept[m];
+      if (!next.valid || ranks_above(kept[m], next, counter)) next = kept[m];
     end
   endfunction
 
@@ -271,8 +268,8 @@ module tb_dep;
           exp_rec[user_loads].va = s_ret_va[l*64+:64];
           exp_rec[user_loads].value = s_ret_value[l*64+:64];
           exp_rec[user_loads].funct3 = insn[14:12];
-          exp_rec[user_loads].is_int = kind == K_INT_LOAD && rd != 0;
-          exp_rec[user_loads].stamp = ref_stamp;
+          exp_rec[user_loads].is_int = kind == K_INT_LOAD;
+          exp_rec[user_loads].stamp = ref_stamp + ((kind == K_INT_LOAD && rd != 0) ? 1 : 0);
           select = ref_csel[8'(pc_hash(pc))];
           pick = '0;
           if (rs1 != 0) begin
@@ -290,9 +287,9 @@ module tb_dep;
       case (kind)
         K_INT_LOAD: begin
           if (user) begin
+            ref_stamp++;
             ref_dt[rd][0] = '{valid: 1'b1, old: 1'b0, hash: pc_hash(pc), stamp: ref_stamp};
             ref_dt[rd][1] = '0;
-            ref_stamp++;
           end else begin
             ref_dt[rd][0] = '0;
             ref_dt[rd][1] = '0;
@@ -308,7 +305,7 @@ module tb_dep;
             pool.push_back(ref_dt[rs2][0]);
             pool.push_back(ref_dt[rs2][1]);
           end
-          pick_two(pool, first, next);
+          pick_two(pool, stamp_after, first, next);
           ref_dt[rd][0] = first;
           ref_dt[rd][1] = next;
           if (next.valid) second_chains_seen++;
@@ -538,7 +535,7 @@ module tb_dep;
     set_lane(0, enc_load(5'd9, 5'd2, 3'd3), 64'h0000_0000_0001_0000, 2'b00);
     step();
     idle_inputs();
-    stamp0 = ref_stamp;
+    stamp0 = ref_stamp + 1;
     set_lane(0, enc_load(5'd5, 5'd1, 3'd3), pc0, 2'b00);
     set_lane(1, enc_op(5'd6, 5'd5, 5'd9), 64'h1004, 2'b00);
     set_lane(2, enc_addi(5'd8, 5'd6), 64'h1008, 2'b00);
@@ -567,7 +564,7 @@ module tb_dep;
     set_lane(0, enc_load(5'd5, 5'd1, 3'd3), pc_producer, 2'b00);
     step();
     idle_inputs();
-    stamp_next   = ref_stamp;
+    stamp_next   = ref_stamp + 1;
     s_ctx_switch = 1'b1;
     set_lane(0, enc_load(5'd6, 5'd5, 3'd3), 64'h0000_0000_0002_0100, 2'b00);
     set_lane(1, enc_load(5'd7, 5'd6, 3'd3), 64'h0000_0000_0002_0200, 2'b00);
