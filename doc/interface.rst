@@ -291,8 +291,17 @@ lanes of the same group.
 Chains do not expire by themselves, so a chain is marked *old* once its age
 could make the circular comparison wrong. When the stamp counter enters a new
 quarter ``q`` (its bits 9:8 change), every chain whose stamp has bits 9:8 equal
-to ``(q + 2) mod 4`` is marked old. A chain written in that cycle is young.
-Old chains rank below every young chain when the two youngest are picked.
+to ``(q + 2) mod 4`` is marked old, including a copy made by an instruction of
+that cycle's group. A chain created by a load of the group is never in that
+quarter, so it stays young. Old chains rank below every young chain when the
+two youngest are picked, and among themselves in a fixed order that is not
+specified.
+
+The stamp counter holds the last stamp given out and starts at 0 after reset,
+so the first load after reset gets stamp 1. It is not cleared by a context
+switch. A record that is not a producer (an FP load, or an integer load with
+``rd = x0``) carries the counter as older lanes of its group left it, and its
+integer flag is set for every integer load, ``rd = x0`` included.
 
 A context switch marks every register NLD. Reset does the same.
 
@@ -310,7 +319,9 @@ A record whose ``rs1`` carries a chain also yields an observation
 used, or chain 1 when the consumer's chain-select bit is set. When the
 selected chain is empty, the other chain is used, so a select bit can never
 stick on an empty chain. The 256 chain-select bits are indexed by consumer
-hash bits 7:0, cleared by reset and kept across context switches.
+hash bits 7:0, cleared by reset and kept across context switches. A flip that
+arrives in the same cycle as a retire group applies to that group's
+observations.
 
 PC hash
 ~~~~~~~

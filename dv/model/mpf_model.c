@@ -727,7 +727,6 @@ void mpf_model_group_end(void) {
   int quarter = (m.stamp >> 8) & 3;
   if (quarter != ((m.group_stamp >> 8) & 3)) {
     for (int r = 1; r < 32; r++) {
-      if (m.written[r]) continue;
       for (int c = 0; c < 2; c++)
         if (m.dt[r][c].valid && ((m.dt[r][c].stamp >> 8) & 3) == ((quarter + 2) & 3)) m.dt[r][c].old = 1;
     }
