@@ -100,12 +100,12 @@ the pf_id.
    * - useful
      - 5
      - Feedback events in the current window, saturating at 31.
-   * - disabled
-     - 1
-     - Link disabled.
+   * - state
+     - 2
+     - Open, settle or disabled.
    * - timer
      - 20
-     - Cycles left while disabled.
+     - Cycles left in the settle time or while disabled.
 
 A link prefetch that finds no entry allocates one, with its issue count set
 to 1 and its useful count to 0. The lowest-numbered invalid entry is taken
@@ -117,13 +117,41 @@ link is not tracked. Feedback for a link without an entry is counted only
 globally.
 
 Every issue of a tracked link increments its issue count, and every feedback
-event for it increments its useful count. The 16th issue of a window closes
-it. When the useful count, including feedback in the same cycle, is below
+event for it increments its useful count. The 16th issue closes the window and
+starts the settle time, in which feedback for the link is still counted for
+``MPF_ACC_SETTLE`` (256) more cycles and its issues are not counted. The
+settle time is needed because a link that runs ahead issues its prefetches in
+bursts, and the first demand hit on such a line often comes hundreds of cycles
+after the issue.
+
+The verdict is taken in the last cycle of the settle time. For a 16th issue
+at the ports in cycle ``t``, feedback at the ports up to cycle
+``t + MPF_ACC_SETTLE`` is counted. When the useful count is below
 ``LINK_THRESH``, the link is disabled and its timer is loaded from
-``REENABLE``. The counts restart at zero in either case. A disabled link
-ignores issues and feedback. Its timer counts down, and the link is enabled
-again, with both counts at zero, after ``REENABLE`` cycles (one cycle when
-``REENABLE`` is 0).
+``REENABLE``. Otherwise a new window starts. The counts restart at zero in
+either case. A disabled link ignores issues and feedback. Its timer counts
+down, and the link is enabled again with a new window after ``REENABLE``
+cycles (one cycle when ``REENABLE`` is 0).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - State
+     - Behaviour
+     - Next state
+   * - open
+     - Issues and feedback are counted.
+     - settle at the 16th issue, timer loaded with ``MPF_ACC_SETTLE``
+   * - settle
+     - Feedback is counted, issues are ignored, the timer counts down.
+     - disabled or open when the timer reads 1
+   * - disabled
+     - ``s_dis_disabled`` answers for the link, the timer counts down.
+     - open when the timer reads 0 or 1
+
+A link in its settle time is enabled and can be replaced like an open one.
+Its verdict is then lost, as is the count of an open window.
 
 ``mpf_xlat`` asks for the state of a link in the same cycle.
 ``s_dis_disabled`` is high when ``s_dis_pf_id`` has bit 11 set and matches a
@@ -171,9 +199,9 @@ Timing
    * - Event in cycle ``t`` at the ports
      - First cycle it is seen
    * - 16th issue of a useless link, on ``s_dis_disabled``
-     - ``t + 2``
+     - ``t + 2 + MPF_ACC_SETTLE``
    * - Re-enable of that link
-     - ``t + 2 + REENABLE``
+     - ``t + 2 + MPF_ACC_SETTLE + REENABLE``
    * - 512th issue of an epoch, on ``m_k_limit`` and ``m_d_limit``
      - ``t + 2``
    * - Feedback, on ``m_cnt_inc``
@@ -189,7 +217,8 @@ registered state in parallel, and every entry and the epoch counters are
 updated. That stage holds an 11-bit compare, a 64-input OR and a 5-bit add and
 compare, well inside 2.5 ns.
 
-The table takes about 2,700 flops, most of them in the 64 timers. The
+The table takes about 2,750 flops, most of them in the 64 timers. The settle
+time reuses the timer of the entry and adds one state flop per entry. The
 register slave reads ``m_k_limit`` and ``m_d_limit`` into ``STATUS``.
 
 Verification
@@ -199,13 +228,20 @@ Verification
 together under Verilator, with the bound checkers, against a cycle-level
 reference model in C++. It checks ``s_dis_disabled``, ``m_k_limit`` and
 ``m_d_limit`` in every cycle. Its directed cases cover a never-useful link
-disabled for exactly ``REENABLE`` cycles and disabled again after its
-re-enable, a useful link kept enabled, halving to 1 with no feedback,
-growth with full feedback, both threshold boundaries, and lowering and raising
-``K_MAX``. A random case of 20,000 cycles drives 96 pf_ids through the table,
-so replacement is exercised.
+disabled for exactly ``REENABLE`` cycles after its settle time and disabled
+again after its re-enable, a useful link kept enabled, halving to 1 with no
+feedback, growth with full feedback, both threshold boundaries, and lowering
+and raising ``K_MAX``. Two cases issue 16 prefetches in a burst with no
+feedback in the window. In the first, the useful events arrive during the
+settle time, the last of them in its final cycle, while the link keeps
+issuing, and the link stays enabled until a second, useless window. In the
+second, one event arrives a cycle after the settle time and the link is
+disabled. A random case of 20,000 cycles drives 96 pf_ids through the table,
+so replacement and both verdicts are exercised.
 
 The checker ``rtl/sva/mpf_acc_checker.sv`` asserts that no two valid entries
-hold one tag, that a disabled entry is valid, that ``s_dis_disabled`` matches
-the table, that the K and D limits stay within 1 and their register, and that
-only the two ``USEFUL`` increments are ever non-zero.
+hold one tag, that a disabled or settling entry is valid, that
+``s_dis_disabled`` matches the table, that a settle time that ends without a
+replacement lasts exactly ``MPF_ACC_SETTLE`` cycles, that a link is disabled
+only at such a verdict, that the K and D limits stay within 1 and their
+register, and that only the two ``USEFUL`` increments are ever non-zero.

@@ -42,6 +42,13 @@ module mpf_acc (
   localparam USEFUL_W = `MPF_ACC_LINK_THRESH_W;
   localparam integer LAST_ISSUE_VALUE = `MPF_ACC_MIN_ISSUES - 1;
   localparam [ISSUE_W-1:0] LAST_ISSUE = LAST_ISSUE_VALUE[ISSUE_W-1:0];
+  localparam [`MPF_ACC_REENABLE_W-1:0] SETTLE_CYCLES = `MPF_ACC_SETTLE;
+
+  // entry states
+  localparam STATE_W = 2;
+  localparam [STATE_W-1:0] STATE_OPEN = 2'd0;
+  localparam [STATE_W-1:0] STATE_SETTLE = 2'd1;
+  localparam [STATE_W-1:0] STATE_DISABLED = 2'd2;
 
   // epoch
   localparam EPOCH_ISSUE_W = 9;
@@ -102,8 +109,9 @@ module mpf_acc (
 
   wire [           `MPF_ACC_ENTRIES-1:0] entry_valid;
   wire [           `MPF_ACC_ENTRIES-1:0] entry_disabled;
-  // entry_tag is read only by the bound checker
+  // entry_settling and entry_tag are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [           `MPF_ACC_ENTRIES-1:0] entry_settling;
   wire [`MPF_ACC_ENTRIES*LINK_TAG_W-1:0] entry_tag;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [           `MPF_ACC_ENTRIES-1:0] issue_hit;
@@ -187,88 +195,106 @@ module mpf_acc (
       reg  [            ISSUE_W-1:0] issued_next;
       reg  [           USEFUL_W-1:0] useful_reg;
       reg  [           USEFUL_W-1:0] useful_next;
-      reg                            disabled_reg;
-      reg                            disabled_next;
+      reg  [            STATE_W-1:0] state_reg;
+      reg  [            STATE_W-1:0] state_next;
       reg  [`MPF_ACC_REENABLE_W-1:0] timer_reg;
       reg  [`MPF_ACC_REENABLE_W-1:0] timer_next;
 
       wire                           fb_l1_hit;
       wire                           fb_l2_hit;
       wire                           victim;
+      wire                           timer_expired;
       wire [             USEFUL_W:0] useful_sum;
       wire [           USEFUL_W-1:0] useful_sat;
 
       assign issue_hit[n] = link_issue & valid_reg & (tag_reg == issue_tag);
       assign fb_l1_hit = link_fb_l1 & valid_reg & (tag_reg == fb_l1_tag);
       assign fb_l2_hit = link_fb_l2 & valid_reg & (tag_reg == fb_l2_tag);
-      assign query_hit[n] = valid_reg & disabled_reg & (tag_reg == query_tag);
+      assign query_hit[n] = valid_reg & (state_reg == STATE_DISABLED) & (tag_reg == query_tag);
       assign victim = allocate & (victim_index == n);
+      assign timer_expired = ~(|timer_reg[`MPF_ACC_REENABLE_W-1:1]);
 
       assign useful_sum = {1'b0, useful_reg} + {{USEFUL_W{1'b0}}, fb_l1_hit} +
           {{USEFUL_W{1'b0}}, fb_l2_hit};
       assign useful_sat = useful_sum[USEFUL_W] ? {USEFUL_W{1'b1}} : useful_sum[USEFUL_W-1:0];
 
       always @* begin
-        valid_next    = valid_reg;
-        tag_next      = tag_reg;
-        issued_next   = issued_reg;
-        useful_next   = useful_reg;
-        disabled_next = disabled_reg;
-        timer_next    = timer_reg;
+        valid_next  = valid_reg;
+        tag_next    = tag_reg;
+        issued_next = issued_reg;
+        useful_next = useful_reg;
+        state_next  = state_reg;
+        timer_next  = timer_reg;
 
         if (victim) begin
-          valid_next    = 1'b1;
-          tag_next      = issue_tag;
-          issued_next   = 1;
-          useful_next   = {USEFUL_W{1'b0}};
-          disabled_next = 1'b0;
-          timer_next    = {`MPF_ACC_REENABLE_W{1'b0}};
-        end else if (disabled_reg) begin
-          if (timer_reg <= 1) begin
-            disabled_next = 1'b0;
-            timer_next    = {`MPF_ACC_REENABLE_W{1'b0}};
-            issued_next   = {ISSUE_W{1'b0}};
-            useful_next   = {USEFUL_W{1'b0}};
-          end else begin
-            timer_next = timer_reg - 1'b1;
-          end
-        end else if (issue_hit[n]) begin
-          if (issued_reg == LAST_ISSUE) begin
-            issued_next = {ISSUE_W{1'b0}};
-            useful_next = {USEFUL_W{1'b0}};
-            if (useful_sat < ctrl_link_thresh) begin
-              disabled_next = 1'b1;
-              timer_next    = ctrl_reenable;
-            end
-          end else begin
-            issued_next = issued_reg + 1'b1;
-            useful_next = useful_sat;
-          end
+          valid_next  = 1'b1;
+          tag_next    = issue_tag;
+          issued_next = 1;
+          useful_next = {USEFUL_W{1'b0}};
+          state_next  = STATE_OPEN;
         end else begin
-          useful_next = useful_sat;
+          case (state_reg)
+            STATE_OPEN: begin
+              useful_next = useful_sat;
+              if (issue_hit[n]) begin
+                if (issued_reg == LAST_ISSUE) begin
+                  issued_next = {ISSUE_W{1'b0}};
+                  state_next  = STATE_SETTLE;
+                  timer_next  = SETTLE_CYCLES;
+                end else begin
+                  issued_next = issued_reg + 1'b1;
+                end
+              end
+            end
+
+            // settle time, feedback only
+            STATE_SETTLE: begin
+              if (timer_expired) begin
+                useful_next = {USEFUL_W{1'b0}};
+                if (useful_sat < ctrl_link_thresh) begin
+                  state_next = STATE_DISABLED;
+                  timer_next = ctrl_reenable;
+                end else begin
+                  state_next = STATE_OPEN;
+                end
+              end else begin
+                useful_next = useful_sat;
+                timer_next  = timer_reg - 1'b1;
+              end
+            end
+
+            default: begin
+              if (timer_expired) begin
+                state_next = STATE_OPEN;
+              end else begin
+                timer_next = timer_reg - 1'b1;
+              end
+            end
+          endcase
         end
       end
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          valid_reg    <= 1'b0;
-          tag_reg      <= {LINK_TAG_W{1'b0}};
-          issued_reg   <= {ISSUE_W{1'b0}};
-          useful_reg   <= {USEFUL_W{1'b0}};
-          disabled_reg <= 1'b0;
-          timer_reg    <= {`MPF_ACC_REENABLE_W{1'b0}};
+          valid_reg  <= 1'b0;
+          tag_reg    <= {LINK_TAG_W{1'b0}};
+          issued_reg <= {ISSUE_W{1'b0}};
+          useful_reg <= {USEFUL_W{1'b0}};
+          state_reg  <= STATE_OPEN;
+          timer_reg  <= {`MPF_ACC_REENABLE_W{1'b0}};
         end else begin
-          valid_reg    <= valid_next;
-          tag_reg      <= tag_next;
-          issued_reg   <= issued_next;
-          useful_reg   <= useful_next;
-          disabled_reg <= disabled_next;
-          timer_reg    <= timer_next;
+          valid_reg  <= valid_next;
+          tag_reg    <= tag_next;
+          issued_reg <= issued_next;
+          useful_reg <= useful_next;
+          state_reg  <= state_next;
+          timer_reg  <= timer_next;
         end
       end
 
       assign entry_valid[n] = valid_reg;
-      assign entry_disabled[n] = disabled_reg;
+      assign entry_disabled[n] = (state_reg == STATE_DISABLED);
+      assign entry_settling[n] = (state_reg == STATE_SETTLE);
       assign entry_tag[n*LINK_TAG_W+:LINK_TAG_W] = tag_reg;
     end
   endgenerate

@@ -14,8 +14,11 @@ module mpf_acc_checker #(
     input logic [`MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] m_cnt_inc,
     input logic [           `MPF_ACC_ENTRIES-1:0] entry_valid,
     input logic [           `MPF_ACC_ENTRIES-1:0] entry_disabled,
+    input logic [           `MPF_ACC_ENTRIES-1:0] entry_settling,
     input logic [     `MPF_ACC_ENTRIES*TAG_W-1:0] entry_tag
 );
+
+  localparam int SETTLE_COUNT_W = $clog2(`MPF_ACC_SETTLE) + 1;
 
   logic                                   duplicate;
   logic                                   query_disabled;
@@ -56,8 +59,49 @@ module mpf_acc_checker #(
   a_disabled_is_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (entry_disabled & ~entry_valid) == '0);
 
+  a_settling_is_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (entry_settling & ~entry_valid) == '0);
+
   a_disable_answer :
   assert property (@(posedge clk) disable iff (!rst_n) s_dis_disabled == query_disabled);
+
+  // settle time
+  // A replaced entry always takes a new tag, so a settle time that ends with
+  // the tag unchanged has ended in a verdict.
+  for (genvar i = 0; i < `MPF_ACC_ENTRIES; i++) begin : g_settle
+    logic [SETTLE_COUNT_W-1:0] settle_cycles;
+    logic                      was_settling;
+    logic                      was_disabled;
+    logic [         TAG_W-1:0] last_tag;
+    logic                      verdict;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        settle_cycles <= '0;
+        was_settling  <= 1'b0;
+        was_disabled  <= 1'b0;
+      end else begin
+        settle_cycles <= entry_settling[i] ? settle_cycles + 1'b1 : '0;
+        was_settling  <= entry_settling[i];
+        was_disabled  <= entry_disabled[i];
+      end
+      last_tag <= entry_tag[i*TAG_W+:TAG_W];
+    end
+
+    assign verdict = was_settling & ~entry_settling[i] & (entry_tag[i*TAG_W+:TAG_W] == last_tag);
+
+    a_settle_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_settling[i] |-> settle_cycles < SETTLE_COUNT_W'(`MPF_ACC_SETTLE));
+
+    a_settle_full_length :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        verdict |-> settle_cycles == SETTLE_COUNT_W'(`MPF_ACC_SETTLE));
+
+    a_disable_after_settle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_disabled[i] && !was_disabled |-> verdict);
+  end
 
   // limits
   a_k_limit_range :
@@ -86,5 +130,6 @@ bind mpf_acc mpf_acc_checker u_mpf_acc_checker (
     .m_cnt_inc     (m_cnt_inc),
     .entry_valid   (entry_valid),
     .entry_disabled(entry_disabled),
+    .entry_settling(entry_settling),
     .entry_tag     (entry_tag)
 );

@@ -37,6 +37,10 @@ constexpr int TYPE_PF_L2 = 0;
 constexpr int TYPE_PF_L1 = 1;
 constexpr int TYPE_VREAD = 2;
 
+// accuracy monitor constants, from doc/interface.rst
+constexpr uint32_t WINDOW_ISSUES = 16;
+constexpr uint32_t SETTLE = 256;
+
 static uint32_t clampu(uint32_t v, uint32_t lo, uint32_t hi) { return v < lo ? lo : (v > hi ? hi : v); }
 
 // reference model of the registers, counters and accuracy monitor
@@ -54,6 +58,8 @@ struct LinkSlot {
   uint32_t tag = 0;
   uint32_t issued = 0;
   uint32_t useful = 0;
+  bool settling = false;
+  uint64_t verdict_cycle = 0;  // last cycle whose feedback counts
   bool disabled = false;
   uint32_t timer = 0;
 };
@@ -72,7 +78,9 @@ struct Model {
   uint32_t pointer;
   uint32_t epoch_issued, epoch_useful;
   uint32_t k_stored, d_stored;
+  uint64_t now = 0;  // monitor update steps since reset
   uint64_t disables = 0, replacements = 0, epochs_low = 0, epochs_high = 0;
+  uint64_t kept = 0, settle_issues = 0;
 
   void reset() {
     enables = 0x3f;
@@ -88,6 +96,7 @@ struct Model {
     pending = AccEvents();
     for (auto &s : table) s = LinkSlot();
     pointer = 0;
+    now = 0;
     epoch_issued = 0;
     epoch_useful = 0;
     k_stored = 16;
@@ -216,15 +225,31 @@ struct Model {
       }
       uint32_t useful = old.useful + fb_hit(old, ev.fb_l1, ev.fb_l1_pf_id) + fb_hit(old, ev.fb_l2, ev.fb_l2_pf_id);
       useful = std::min(useful, 31u);
-      if (i == hit) {
-        if (old.issued + 1 == 16) {
+      if (old.settling) {
+        // feedback counts up to the verdict, issues do not
+        settle_issues += i == hit;
+        s.useful = useful;
+        if (now == old.verdict_cycle) {
+          s.settling = false;
           s.issued = 0;
           s.useful = 0;
           if (useful < link_thresh) {
             s.disabled = true;
             s.timer = reenable;
             disables++;
+          } else {
+            kept++;
           }
+        }
+        continue;
+      }
+      if (i == hit) {
+        if (old.issued + 1 == WINDOW_ISSUES) {
+          // window closed, feedback of SETTLE more cycles still counts
+          s.issued = 0;
+          s.useful = useful;
+          s.settling = true;
+          s.verdict_cycle = now + SETTLE;
         } else {
           s.issued = old.issued + 1;
           s.useful = useful;
@@ -234,6 +259,7 @@ struct Model {
       }
     }
     table = next;
+    now++;
     if (replaced) {
       pointer = (victim + 1) % 64;
       replacements++;
@@ -745,11 +771,14 @@ static void case_link_disable(Bench &b) {
       issued++;
     }
   };
+  // the 16th issue is in cycle 15, the verdict follows the settle time
+  const int first_expected = 15 + 2 + SETTLE;
+  const int stride_query = first_expected + 20;
   int disabled_cycles = 0, first = -1, last = -1;
-  for (int t = 0; t < 80; t++) {
-    b.query = t == 30 ? (link & ~LINK_BIT) : link;
+  for (int t = 0; t < first_expected + 80; t++) {
+    b.query = t == stride_query ? (link & ~LINK_BIT) : link;
     b.tick();
-    if (t == 30) {
+    if (t == stride_query) {
       b.expect(!b.sampled_disabled, "stride pf_id with a disabled link's low bits");
     } else if (b.sampled_disabled) {
       disabled_cycles++;
@@ -758,12 +787,13 @@ static void case_link_disable(Bench &b) {
     }
   }
   b.expect(disabled_cycles == 39, "link not disabled for exactly REENABLE cycles");
-  b.expect(first == 17 && last == 56, "disable window position " + std::to_string(first) + ".." + std::to_string(last));
+  b.expect(first == first_expected && last == first_expected + 39,
+           "disable window position " + std::to_string(first) + ".." + std::to_string(last));
 
   // re-enabled with its counts restarted, then disabled again
   issued = 0;
   disabled_cycles = 0;
-  for (int t = 0; t < 60; t++) {
+  for (int t = 0; t < first_expected + 60; t++) {
     b.tick();
     disabled_cycles += b.sampled_disabled;
   }
@@ -786,7 +816,7 @@ static void case_link_disable(Bench &b) {
     }
   };
   disabled_cycles = 0;
-  for (int t = 0; t < 60; t++) {
+  for (int t = 0; t < first_expected + 60; t++) {
     b.tick();
     disabled_cycles += b.sampled_disabled;
   }
@@ -818,11 +848,96 @@ static void case_link_disable(Bench &b) {
     }
   };
   disabled_cycles = 0;
-  for (int t = 0; t < 30; t++) {
+  for (int t = 0; t < first_expected + 30; t++) {
     b.tick();
     disabled_cycles += b.sampled_disabled;
   }
   b.expect(disabled_cycles == 1, "REENABLE of zero");
+}
+
+// A burst of 16 issues in cycles 0 to 15 with late feedback of the link in
+// the given cycles. Returns the first and last cycle the link reads disabled.
+struct Burst {
+  uint32_t link;
+  std::vector<int> feedback;
+  int settle_issues_until = -1;  // issue in every cycle from 16 up to here
+  int second_window_from = -1;   // then 16 issues from here, never useful
+  int cycles = 0;
+  int first = -1, last = -1, disabled_cycles = 0;
+};
+
+static void run_burst(Bench &b, Burst &burst) {
+  int t = 0;
+  b.query = burst.link;
+  b.stimulus = [&]() {
+    b.acc_in = AccEvents();
+    b.issue_type = TYPE_PF_L2;
+    bool window = t < 16;
+    bool settle = t >= 16 && t <= burst.settle_issues_until;
+    bool second = burst.second_window_from >= 0 && t >= burst.second_window_from && t < burst.second_window_from + 16;
+    if (window || settle || second) {
+      b.acc_in.issue = true;
+      b.acc_in.issue_pf_id = burst.link;
+    }
+    for (size_t i = 0; i < burst.feedback.size(); i++) {
+      if (burst.feedback[i] != t) continue;
+      if (i % 2) {
+        b.acc_in.fb_l1 = true;
+        b.acc_in.fb_l1_pf_id = burst.link;
+      } else {
+        b.acc_in.fb_l2 = true;
+        b.acc_in.fb_l2_pf_id = burst.link;
+      }
+    }
+  };
+  for (t = 0; t < burst.cycles; t++) {
+    b.tick();
+    if (b.sampled_disabled) {
+      burst.disabled_cycles++;
+      if (burst.first < 0) burst.first = t;
+      burst.last = t;
+    }
+  }
+  b.quiet();
+}
+
+static void case_settle_keeps(Bench &b) {
+  b.reset(2);
+  b.write(map::REENABLE, 40);
+  b.drain();
+
+  // two useful events after the window, the second in the last cycle of the
+  // settle time, while the link keeps issuing
+  Burst burst;
+  burst.link = LINK_BIT | 0x4a1;
+  burst.feedback = {15 + 100, 15 + SETTLE};
+  burst.settle_issues_until = 265;
+  burst.second_window_from = 300;
+  burst.cycles = 700;
+  run_burst(b, burst);
+
+  // only the never-useful second window, with its own settle time, disables
+  const int first_expected = 300 + 15 + 2 + SETTLE;
+  b.expect(burst.first == first_expected && burst.last == first_expected + 39 && burst.disabled_cycles == 40,
+           "disabled in cycles " + std::to_string(burst.first) + ".." + std::to_string(burst.last) +
+               ", expected only the second window");
+}
+
+static void case_settle_too_late(Bench &b) {
+  b.reset(2);
+  b.write(map::REENABLE, 40);
+  b.drain();
+
+  // the second useful event comes one cycle after the settle time
+  Burst burst;
+  burst.link = LINK_BIT | 0x2c3;
+  burst.feedback = {15 + 100, 15 + SETTLE + 1};
+  burst.cycles = 400;
+  run_burst(b, burst);
+
+  const int first_expected = 15 + 2 + SETTLE;
+  b.expect(burst.first == first_expected && burst.last == first_expected + 39 && burst.disabled_cycles == 40,
+           "disabled in cycles " + std::to_string(burst.first) + ".." + std::to_string(burst.last));
 }
 
 static void epoch(Bench &b, int useful, int type = TYPE_PF_L2) {
@@ -881,6 +996,7 @@ static void case_useful_raises(Bench &b) {
 static void case_acc_random(Bench &b) {
   b.reset(2);
   b.model.disables = b.model.replacements = b.model.epochs_low = b.model.epochs_high = 0;
+  b.model.kept = b.model.settle_issues = 0;
   b.write(map::REENABLE, 150);
   b.write(map::THRESH, 0x00b05003);
   b.drain();
@@ -916,7 +1032,10 @@ static void case_acc_random(Bench &b) {
   const Model &m = b.model;
   printf("acc_random: %lu disables, %lu replacements, %lu low and %lu high epochs\n", (unsigned long)m.disables,
          (unsigned long)m.replacements, (unsigned long)m.epochs_low, (unsigned long)m.epochs_high);
-  b.expect(m.disables >= 20 && m.replacements >= 100 && m.epochs_low >= 3 && m.epochs_high >= 3,
+  printf("acc_random: %lu links kept at a verdict, %lu issues in a settle time\n", (unsigned long)m.kept,
+         (unsigned long)m.settle_issues);
+  b.expect(m.disables >= 20 && m.replacements >= 100 && m.epochs_low >= 3 && m.epochs_high >= 3 && m.kept >= 20 &&
+               m.settle_issues >= 100,
            "random run too short to reach every rule");
 }
 
@@ -1001,6 +1120,8 @@ int main(int argc, char **argv) {
       {"counter_sums", case_counters},
       {"cnt_clear", case_cnt_clear},
       {"link_disable_reenable", case_link_disable},
+      {"settle_feedback_keeps_link", case_settle_keeps},
+      {"feedback_after_settle_disables", case_settle_too_late},
       {"pollution_halves_k", case_pollution},
       {"useful_raises_k", case_useful_raises},
       {"acc_random", case_acc_random},
