@@ -447,6 +447,9 @@ with ``N passed, N failed``.
        two entries of one bank alternating
    * - line_merge
      - Two consumers in one line give one candidate
+   * - slot_replace
+     - A fifth consumer replaces the slot with the lowest best ``Q`` and the
+       confident consumers keep predicting
    * - self_loop
      - 85 self-link ops at 1.33 per cycle into one bank without a drop; 240
        ops drop within 4 of a queue count

@@ -521,6 +521,44 @@ static int test_line_merge(Bench &bench) {
   return c.fails;
 }
 
+static int test_slot_replace(Bench &bench) {
+  Check c{"slot replacement by lowest best Q"};
+  Config cfg = base_config();
+  bench.reset(cfg);
+  Model m;
+  m.cfg = cfg;
+  Program p;
+  const uint16_t cons[5] = {0x4562, 0x78a0, 0x2cd4, 0x6e12, 0x5b36};
+  std::mt19937_64 rng(5);
+  uint16_t s;
+  // four consumers fill the slots, the fourth never repeats its beta
+  for (int i = 0; i < 16; i++) {
+    uint64_t v = 0x60000 + 0x100 * i;
+    s = p.producer(P, 0x100 + 8 * i, v);
+    p.cycle();
+    for (int n = 0; n < 4; n++) {
+      int k = (n + 3) % 4;  // the noisy consumer retires first, so it gets the last slot
+      uint64_t va = (k == 3) ? (rng() & 0xfffffff8ull) : v + 0x1000 * (k + 1);
+      bool quiet = (i >= 10 && (k == 3 || ((k == 1 || k == 2) && i < 12)));
+      if (!quiet) p.consumer(cons[k], va, P, s);
+    }
+    // the newcomer must take the noisy consumer's slot, not a confident one
+    if (i >= 10) p.consumer(cons[4], v + 0x8000, P, s);
+    p.gap(2);
+  }
+  feed(m, p);
+  bench.run(p);
+  compare(c, bench, m);
+  // the three steady consumers keep predicting after the fifth one arrives
+  std::set<uint64_t> late;
+  for (int i = 12; i < 16; i++)
+    for (int k = 0; k < 3; k++) late.insert(0x60000 + 0x100 * i + 0x1000 * (k + 1));
+  int steady = 0;
+  for (auto &x : bench.got[1].cand) steady += late.count(x.va);
+  c.expect(steady == 12, "steady consumer predictions after the fifth consumer", steady, 12);
+  return c.fails;
+}
+
 static int test_back_to_back(Bench &bench) {
   Check c{"same-entry back-to-back ops"};
   Config cfg = base_config();
@@ -944,7 +982,8 @@ int main(int argc, char **argv) {
   };
   std::vector<Test> tests = {
       {"stamp_pairing", test_pairing},   {"beta48", test_beta48},
-      {"back_to_back", test_back_to_back}, {"line_merge", test_line_merge}, {"self_loop", test_self_loop},
+      {"back_to_back", test_back_to_back}, {"line_merge", test_line_merge},
+      {"slot_replace", test_slot_replace}, {"self_loop", test_self_loop},
       {"hysteresis", test_hysteresis},   {"flip", test_flip},
       {"runahead", test_runahead},       {"hop", test_hop},
       {"context_switch", test_context_switch}, {"random", test_random},
