@@ -107,6 +107,7 @@ module mpf_link (
 
   integer l;
   integer b;
+  integer lane;
 
   // group order for observation visibility
   reg [SEQ_W-1:0] seq_reg;
@@ -236,9 +237,9 @@ module mpf_link (
     if (!rst_n) begin
       producer_reg <= {`MPF_LINK_ENTRIES{1'b0}};
     end else begin
-      for (l = 0; l < L; l = l + 1) begin
-        if (is_op[l]) begin
-          producer_reg[r_index[l]] <= 1'b1;
+      for (lane = 0; lane < L; lane = lane + 1) begin
+        if (is_op[lane]) begin
+          producer_reg[r_index[lane]] <= 1'b1;
         end
       end
     end
@@ -292,16 +293,16 @@ module mpf_link (
     if (!rst_n || ctx_switch) begin
       vdest_valid_reg <= {L{1'b0}};
     end else begin
-      for (l = 0; l < L; l = l + 1) begin
-        vdest_valid_reg[l] <= q_push_accept[r_bank[l]][l];
+      for (lane = 0; lane < L; lane = lane + 1) begin
+        vdest_valid_reg[lane] <= q_push_accept[r_bank[lane]][lane];
       end
     end
   end
 
   always @(posedge clk) begin
-    for (l = 0; l < L; l = l + 1) begin
-      vdest_bank_reg[l] <= r_bank[l];
-      vdest_slot_reg[l*QPTR_W+:QPTR_W] <= q_push_slot[r_bank[l]][l*QPTR_W+:QPTR_W];
+    for (lane = 0; lane < L; lane = lane + 1) begin
+      vdest_bank_reg[lane] <= r_bank[lane];
+      vdest_slot_reg[lane*QPTR_W+:QPTR_W] <= q_push_slot[r_bank[lane]][lane*QPTR_W+:QPTR_W];
     end
   end
 
@@ -313,18 +314,19 @@ module mpf_link (
       q_vd_slot[b] = {(2 * QPTR_W) {1'b0}};
       q_vd_data[b] = {(2 * VERDICT_W) {1'b0}};
     end
-    for (l = 0; l < L; l = l + 1) begin
-      b = {31'd0, vdest_bank_reg[l]};
-      if (vdest_valid_reg[l]) begin
-        if (q_pop[b] && q_head_slot[b] == vdest_slot_reg[l*QPTR_W+:QPTR_W]) begin
-          head_verdict[b] = {s_verdict_stride[l*SW+:SW], s_verdict_conf[l], s_verdict_valid[l]};
-        end else begin
-          q_vd_write[b][l] = 1'b1;
+    for (b = 0; b < L; b = b + 1) begin
+      for (l = 0; l < L; l = l + 1) begin
+        if (vdest_valid_reg[l] && vdest_bank_reg[l] == b[0]) begin
+          if (q_pop[b] && q_head_slot[b] == vdest_slot_reg[l*QPTR_W+:QPTR_W]) begin
+            head_verdict[b] = {s_verdict_stride[l*SW+:SW], s_verdict_conf[l], s_verdict_valid[l]};
+          end else begin
+            q_vd_write[b][l] = 1'b1;
+          end
+          q_vd_slot[b][l*QPTR_W+:QPTR_W] = vdest_slot_reg[l*QPTR_W+:QPTR_W];
+          q_vd_data[b][l*VERDICT_W+:VERDICT_W] = {
+            s_verdict_stride[l*SW+:SW], s_verdict_conf[l], s_verdict_valid[l]
+          };
         end
-        q_vd_slot[b][l*QPTR_W+:QPTR_W] = vdest_slot_reg[l*QPTR_W+:QPTR_W];
-        q_vd_data[b][l*VERDICT_W+:VERDICT_W] = {
-          s_verdict_stride[l*SW+:SW], s_verdict_conf[l], s_verdict_valid[l]
-        };
       end
     end
   end
@@ -383,8 +385,8 @@ module mpf_link (
     if (!rst_n) begin
       r_bypassed_reg <= {L{1'b0}};
     end else begin
-      for (l = 0; l < L; l = l + 1) begin
-        r_bypassed_reg[l] <= bypass[s_rec_hash[l*HW]] && bypass_lane[s_rec_hash[l*HW]] == l[0];
+      for (lane = 0; lane < L; lane = lane + 1) begin
+        r_bypassed_reg[lane] <= bypass[s_rec_hash[lane*HW]] && bypass_lane[s_rec_hash[lane*HW]] == lane[0];
       end
     end
   end

@@ -131,6 +131,7 @@ module mpf_link_bank #(
   integer               i;
   integer               c;
   integer               a;
+  integer               slot;
 
   // table
   wire    [ENTRY_W-1:0] ram_rdata;
@@ -750,9 +751,9 @@ module mpf_link_bank #(
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < S; i = i + 1) begin
-      if (flip_write[i]) begin
-        flip_fifo_reg[flip_write_ptr[i*3+:3]] <= flip_index[i*`MPF_CSEL_IDX_W+:`MPF_CSEL_IDX_W];
+    for (slot = 0; slot < S; slot = slot + 1) begin
+      if (flip_write[slot]) begin
+        flip_fifo_reg[flip_write_ptr[slot*3+:3]] <= flip_index[slot*`MPF_CSEL_IDX_W+:`MPF_CSEL_IDX_W];
       end
     end
   end

@@ -35,6 +35,7 @@ module mpf_link_direct #(
 
   integer s;
   integer t;
+  integer slot;
 
   // candidate stage
   reg [S-1:0] valid_reg;
@@ -132,9 +133,9 @@ module mpf_link_direct #(
   end
 
   always @(posedge clk) begin
-    for (s = 0; s < S; s = s + 1) begin
-      if (push[s]) begin
-        buf_reg[push_ptr[s*2+:2]] <= item[s*ITEM_W+:ITEM_W];
+    for (slot = 0; slot < S; slot = slot + 1) begin
+      if (push[slot]) begin
+        buf_reg[push_ptr[slot*2+:2]] <= item[slot*ITEM_W+:ITEM_W];
       end
     end
   end

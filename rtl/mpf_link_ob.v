@@ -62,6 +62,8 @@ module mpf_link_ob #(
   integer             j;
   integer             b;
   integer             k;
+  integer             entry;
+  integer             port;
 
   // producer test
   reg     [    L-1:0] look_has_c;
@@ -270,8 +272,9 @@ module mpf_link_ob #(
   reg [N-1:0] old_next;
 
   always @(*) begin
+    j = 0;
     valid_next = kept;
-    old_next   = old_reg;
+    old_next = old_reg;
     for (i = 0; i < N; i = i + 1) begin
       older_next[i] = older_reg[i];
     end
@@ -312,16 +315,16 @@ module mpf_link_ob #(
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < N; i = i + 1) begin
-      older_reg[i] <= older_next[i];
-      for (b = 0; b < L; b = b + 1) begin
-        if (target[b][i]) begin
-          prod_hash_reg[i]  <= stg_prod_hash[b*HW+:HW];
-          prod_stamp_reg[i] <= stg_prod_stamp[b*TW+:TW];
-          cons_hash_reg[i]  <= stg_cons_hash[b*HW+:HW];
-          va_reg[i]         <= stg_va[b*VW+:VW];
-          seq_reg[i]        <= stg_seq;
-          lane_reg[i]       <= b[0];
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      older_reg[entry] <= older_next[entry];
+      for (port = 0; port < L; port = port + 1) begin
+        if (target[port][entry]) begin
+          prod_hash_reg[entry]  <= stg_prod_hash[port*HW+:HW];
+          prod_stamp_reg[entry] <= stg_prod_stamp[port*TW+:TW];
+          cons_hash_reg[entry]  <= stg_cons_hash[port*HW+:HW];
+          va_reg[entry]         <= stg_va[port*VW+:VW];
+          seq_reg[entry]        <= stg_seq;
+          lane_reg[entry]       <= port[0];
         end
       end
     end

@@ -18,12 +18,12 @@ module mpf_link_update #(
     output reg                              confident,
 
     // predictions from the slots as read
-    output reg [             `MPF_LINK_SLOTS-1:0] pred,
-    output reg [             `MPF_LINK_SLOTS-1:0] pred_self,
-    output reg [`MPF_LINK_SLOTS*`MPF_ALPHA_W-1:0] pred_alpha,
-    output reg [ `MPF_LINK_SLOTS*`MPF_BETA_W-1:0] pred_beta,
-    output reg [   `MPF_LINK_SLOTS*`MPF_VA_W-1:0] pred_va,
-    output reg [             `MPF_LINK_SLOTS-1:0] pred_va_ok,
+    output reg  [             `MPF_LINK_SLOTS-1:0] pred,
+    output reg  [             `MPF_LINK_SLOTS-1:0] pred_self,
+    output reg  [`MPF_LINK_SLOTS*`MPF_ALPHA_W-1:0] pred_alpha,
+    output reg  [ `MPF_LINK_SLOTS*`MPF_BETA_W-1:0] pred_beta,
+    output wire [   `MPF_LINK_SLOTS*`MPF_VA_W-1:0] pred_va,
+    output wire [             `MPF_LINK_SLOTS-1:0] pred_va_ok,
 
     output reg [                                2:0] recognized,
     output reg [                                2:0] unplaced,
