@@ -302,7 +302,7 @@ OB candidate selection runs in cycle 2 on the registered OB state, and the
 entries used or purged are freed at the end of that cycle, so a back-to-back
 op on the same producer sees the buffer without them. The staged observation
 of the older lane of the same group is offered to the younger lane's bypassed
-op in cycle 2; if that op uses or purges it, it is not written into the OB.
+op in cycle 2. If that op uses or purges it, it is not written into the OB.
 
 Two records of one bank in one group run in order: the older bypasses, the
 younger is pushed, and no later record bypasses until the queue and the push
@@ -468,8 +468,9 @@ with ``N passed, N failed``.
    * - random
      - 2,500 producer instances of five producers, seed 20261, with dropped
        records, late consumers, FP consumers, noise and betas near
-       ``±2^47``; direct candidates must equal the reference stream less
+       ``±2^47``. Direct candidates must equal the reference stream less
        exactly the counted buffer drops
 
 The reference does not model cycles, so the cases keep the OB below 16 live
-observations and, except where stated, the bank queues short.
+observations and, except where stated, the bank queues short. All 12 cases
+pass on this version, with the checker bound.
