@@ -1,4 +1,3 @@
-# mpf_link unit testbench: make -C dv/unit/link
 ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/link
 RTL   := $(ROOT)/rtl

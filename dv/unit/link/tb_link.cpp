@@ -1,5 +1,3 @@
-// Unit testbench of mpf_link: drives the record, verdict and event buses and
-// compares every bank lane output and the event counts with link_ref.h.
 #include <cstdio>
 #include <cstdlib>
 #include <functional>
