@@ -12,7 +12,8 @@ The table (64 sets of 4 ways) is held in a 1R1W RAM, one word per set.
 Training is done in a 16-entry fully associative cache of entries in flops
 with two update ports, so two records per cycle can name any two entries or
 the same one. A record that misses the cache waits in a miss entry while its
-set is read, and is applied when the entry is installed.
+set is read, and is applied when the entry is installed. Both lanes can miss
+in one cycle, and their reads of the table are made one after the other.
 
 .. list-table::
    :header-rows: 1
@@ -104,9 +105,13 @@ Structures
        ``Q``, run-ahead flag, miss entry number, and a row of the 16 x 16
        recency matrix.
    * - Miss entries
-     - 4 x 129 flops
-     - Busy, record count (1 to 6) and the differences of records 2 to 6.
+     - 4 x 205 flops
+     - Busy, record count (1 to 9) and the differences of records 2 to 9.
        The VA of the first record travels with the fill.
+   * - Fill queue
+     - 4 x 70 flops
+     - Miss entry, slot, set, tag and first VA of fills waiting for the read
+       port.
    * - Write-back queue
      - 4 x 93 flops
      - Live bit, set, way and the evicted entry.
@@ -120,7 +125,7 @@ Structures
      - 4 x 81 flops
      - Candidates waiting for the output.
 
-Flops come to about 6.9 kbit, most of it in the cache slots and the line
+Flops come to about 7.5 kbit, most of it in the cache slots and the line
 state.
 
 Pipeline
@@ -138,14 +143,17 @@ Cycle ``t`` is the cycle in which the record is valid on ``s_rec_*``.
      - Lookup: compare the hash with the 16 slots and with the records in the
        update stage, pick the slot's last VA (the newer update-stage VA wins,
        and lane 1 uses lane 0's VA when both lanes carry one PC), form
-       ``S = VA[47:0] - last``. A miss chooses a victim slot and a miss entry,
-       at most one allocation per cycle. Drops are decided here.
+       ``S = VA[47:0] - last``. Each lane that misses chooses a victim slot
+       and a miss entry, so up to two allocations are made per cycle. Drops
+       are decided here.
    * - ``t+1``
      - Update: a record on a valid slot is applied (lane 1 after lane 0 when
        both name the slot) and its verdict is registered. A record on a
        filling slot is appended to its miss entry. An allocation turns the
        victim into a filling slot, pushes the victim to the write-back queue if
-       it was valid, and issues the read of the set.
+       it was valid, and requests the read of the set. The oldest request
+       reads (a queued one, then lane 0, then lane 1) and the others wait in
+       the fill queue.
    * - ``t+2``
      - Verdict on ``m_verdict_*``. Fill lookup (F1): tags of the set, with
        queued write-backs merged in, skipping ways held by other slots. The
@@ -163,9 +171,12 @@ Cycle ``t`` is the cycle in which the record is valid on ``s_rec_*``.
    * - ``t+5``
      - Earliest cycle of the candidate on ``m_cand_*``.
 
-The fill latency is fixed because a fill always gets the read port, so a
-miss entry holds at most the records of three update cycles (six) and the
-four miss entries are enough for one allocation every cycle.
+Cycles F1 to F3 are counted from the read, which is ``t+1`` for a fill that
+does not wait. Fills take the read port ahead of write-backs, and with four
+miss entries a fill waits at most two cycles (only the lane 1 fill of a
+cycle that follows a cycle of two misses waits that long). A miss entry
+therefore holds at most nine records, the first plus two per update cycle
+until the install.
 
 Update rule details
 -------------------
@@ -175,7 +186,8 @@ the stride, the stride takes the saturated value (``0x7fffff`` or
 ``0x800000``), which a later in-range difference of exactly that value does
 match. The difference is taken on VA bits 47:0 modulo 2^48.
 
-The install applies up to eight records in one step. Every difference is
+The install applies up to eleven records in one step (nine from the miss
+entry and two in the update stage). Every difference is
 compared with every earlier one and with the stride read from the table in
 parallel, and the chain only carries ``Q`` and a one-hot choice of which
 source is the current stride.
@@ -220,10 +232,17 @@ Hazards
      - Never a filling slot, a slot named by a record in the lookup or update
        stage, or the slot being allocated. Empty slots first, then the least
        recently used.
+   * - Two misses on different PCs in one cycle
+     - Lane 0 takes the lowest free miss entry and the lowest eligible empty
+       slot, or the least recently used eligible slot. Lane 1 takes the
+       highest free miss entry and the highest eligible empty slot, or the
+       least recently used eligible slot other than lane 0's victim, or the
+       next one. Lane 0's fill reads first.
    * - Two misses to one set
      - A slot holds its way from F1, so later fills skip it. With four slots
        already in the set, the victim is taken from those four and its way is
-       reused.
+       reused. When both lanes miss in one set, lane 1 counts lane 0's miss as
+       a fifth slot, so it takes a slot of the set if the set then holds four.
    * - Fill reads a set with a write-back pending
      - The youngest queued entry of each way replaces that way in the read
        data. The fill that takes the way cancels the queued write-back, which
@@ -239,26 +258,43 @@ Hazards
        head is discarded without a read.
    * - Write-back queue full
      - A victim that needs a write-back is not eligible (the queue count of
-       the previous cycle and the push of the current one are counted).
+       the previous cycle and the pushes of the current one are counted, and
+       for lane 1 one more when lane 0 misses).
    * - Candidate of a slot reallocated meanwhile
      - The line state is checked against the hash carried with the candidate.
 
 Throughput
 ----------
 
-Hits are applied at two records per cycle without limit. Each miss that
-evicts a valid slot needs two reads of the RAM (the fill and the read of the
-write-back merge) and one write, so the single read port sustains one such
-miss every two cycles, which is a miss rate of 25 % at two records per cycle.
-A miss into an empty slot needs one read, and only one allocation is made per
-cycle. A record is dropped and counted when it needs an allocation that
-cannot be made in its lookup cycle:
+Hits are applied at two records per cycle without limit. A miss entry is
+busy from the update cycle of its allocation to its install, four cycles for
+a fill that does not wait, and it can be given to a record in the lookup
+cycle of its install. The four entries therefore take four misses in two
+consecutive cycles and sustain one miss per cycle (50 % of the records at two
+records per cycle). Same-cycle pairs of misses are sustained every third
+cycle, because the second fill of each pair waits for the read port. A miss
+that evicts a valid slot also needs a read of the table for the write-back
+merge, and write-backs only read in cycles without a fill, so misses that
+evict are sustained at one every two cycles (25 %). The write-back queue
+takes four evictions ahead of their reads.
 
-* another lane of the same cycle already allocates,
-* no victim is eligible (write-back queue full, or every slot of a full set
-  busy),
-* no miss entry is free. This cannot happen, because an entry installing in
-  the lookup cycle counts as free and at most three others are busy.
+A record that needs an allocation is dropped and counted in its lookup cycle
+exactly when one of these holds:
+
+* No miss entry is free for it. An entry is free when it is idle or installs
+  in the lookup cycle and is not being allocated in the update stage. Lane 1
+  needs a second free entry when lane 0 allocates.
+* No slot is eligible as its victim. A slot is not eligible while it is
+  filling, named by a record in the lookup or update stage, or allocated in
+  the update stage. An empty slot is not eligible when the record's set
+  already has four slots, and then only the valid slots of that set are. A
+  valid slot is not eligible when the write-back queue has no room.
+
+For these checks lane 1 counts lane 0's miss in a shared set and lane 0's
+possible write-back whenever lane 0 needs an allocation, even in a cycle
+where lane 0 is dropped. The directed test of three consecutive cycles of two
+new PCs shows the first condition (both records of the third cycle are
+dropped).
 
 Counters
 --------
@@ -295,8 +331,9 @@ Timing
 ------
 
 Not yet synthesized. The longest paths expected are the lookup cycle (16-way
-compare, 16:1 pick of the last VA and a 48-bit subtraction) and the install
-(a chain of eight small steps after parallel 25-bit compares).
+compare, 16:1 pick of the last VA and a 48-bit subtraction, beside the two
+victim searches, which rank the slots in parallel) and the install (a chain of
+eleven small steps after parallel 25-bit compares).
 
 Verification
 ------------
@@ -332,6 +369,13 @@ had at most four PCs.
    * - Same set
      - Four PCs of one set refilled through write-backs, then exact. Six PCs
        of one set over four ways, never confident when paced.
+   * - Two misses per cycle
+     - Pairs of new PCs in one cycle, in different sets and in one set, then
+       the same-set pairs refilled from the table. Exact verdicts for new
+       PCs, no drops and the install state against the reference.
+   * - Miss entries exhausted
+     - Three consecutive cycles of two new PCs, exactly two drops, then
+       exact.
    * - Write-back burst
      - Four entries of one set evicted in consecutive cycles, so that the
        write-back merges meet the previous write, then refilled and judged
@@ -354,6 +398,7 @@ had at most four PCs.
 
 The bound checker ``rtl/sva/mpf_stride_checker.sv`` checks the verdict timing,
 miss entry and write-back queue overflow and underflow, unique tags and ways
-among the slots, at most four slots per set, a free miss entry for every
-allocation that found a victim, a fill way no slot holds, and the one-step
-movement of ``Q``.
+among the slots, at most four slots per set, distinct slots and miss entries
+for two allocations of one cycle, a drop only with no free miss entry or no
+victim, a fill read in every cycle with a fill waiting and at most two
+waiting, a fill way no slot holds, and the one-step movement of ``Q``.

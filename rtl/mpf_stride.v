@@ -55,19 +55,21 @@ module mpf_stride (
   localparam integer CNT_W = `MPF_CNT_INC_W;
   localparam integer ENTRY_W = TAG_W + LAST_W + STRIDE_W + Q_W;
 
-  // A fill installs three cycles after its allocation, so a miss entry never
-  // holds more than six records.
+  // A fill reads the table at most two cycles after its allocation and
+  // installs three cycles after the read, so a miss entry never holds more
+  // than nine records.
   localparam integer MSHRS = 4;
   localparam integer MSHR_W = 2;
-  localparam integer LIST_DEPTH = 6;
+  localparam integer LIST_DEPTH = 9;
   localparam integer LIST_STORE = LIST_DEPTH - 1;
-  localparam integer COUNT_W = 3;
+  localparam integer COUNT_W = 4;
   localparam integer CHAIN = LIST_DEPTH + LANES;
   localparam integer LIST_INDEX_W = 5;
 
   localparam integer WBQ_DEPTH = 4;
   localparam integer WBQ_PTR_W = 2;
   localparam integer WBQ_COUNT_W = 3;
+  localparam integer WBQ_USED_W = WBQ_COUNT_W + 1;
 
   localparam [1:0] SLOT_EMPTY = 2'd0;
   localparam [1:0] SLOT_FILL = 2'd1;
@@ -75,7 +77,7 @@ module mpf_stride (
 
   localparam [Q_W-1:0] Q_MAX = {Q_W{1'b1}};
   localparam [Q_W-1:0] Q_CONF = 2'd2;
-  localparam [WBQ_COUNT_W-1:0] WBQ_SIZE = WBQ_DEPTH[WBQ_COUNT_W-1:0];
+  localparam [WBQ_USED_W-1:0] WBQ_SIZE = WBQ_DEPTH[WBQ_USED_W-1:0];
   localparam [SLOT_W:0] SET_LIMIT = WAYS[SLOT_W:0];
 
   integer i;
@@ -130,7 +132,7 @@ module mpf_stride (
   reg [LANES-1:0] u_alloc_reg;
   reg u_pair_reg;
   reg [LANES*SLOT_W-1:0] u_slot_reg;
-  reg [MSHR_W-1:0] u_mshr_reg;
+  reg [LANES*MSHR_W-1:0] u_mshr_reg;
   reg [LANES*HASH_W-1:0] u_hash_reg;
   reg [LANES*VA_W-1:0] u_va_reg;
   reg [LANES*GEN_W-1:0] u_gen_reg;
@@ -162,35 +164,38 @@ module mpf_stride (
 
   // update stage summary
   reg [LANES-1:0] u_act;
-  reg u_alloc_any;
-  reg u_alloc_lane;
-  reg [SLOT_W-1:0] u_victim;
+  reg [LANES-1:0] u_alloc;
+  reg [SLOT_W-1:0] u_victim[0:LANES-1];
+  reg [MSHR_W-1:0] u_mshr[0:LANES-1];
   reg [SLOTS-1:0] u_victim_hot;
   reg [SLOTS-1:0] u_touch_hot;
-  reg u_wb_push;
-  reg [HASH_W-1:0] u_alloc_hash;
+  reg [LANES-1:0] u_wb_push;
+  reg [WBQ_USED_W-1:0] u_wb_used;
 
   always @* begin
     for (i = 0; i < LANES; i = i + 1) begin
       u_act[i] = u_valid_reg[i] && u_accept_reg[i];
+      u_alloc[i] = u_act[i] && u_alloc_reg[i];
+      u_victim[i] = u_slot_reg[i*SLOT_W+:SLOT_W];
+      u_mshr[i] = u_mshr_reg[i*MSHR_W+:MSHR_W];
     end
-    u_alloc_any = |(u_act & u_alloc_reg);
-    u_alloc_lane = !u_alloc_reg[0];
-    u_victim = u_slot_reg[u_alloc_lane*SLOT_W+:SLOT_W];
-    u_alloc_hash = u_hash_reg[u_alloc_lane*HASH_W+:HASH_W];
     u_victim_hot = {SLOTS{1'b0}};
-    u_touch_hot = {SLOTS{1'b0}};
+    u_touch_hot  = {SLOTS{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
-      if (u_alloc_any && (u_victim == s[SLOT_W-1:0])) begin
-        u_victim_hot[s] = 1'b1;
-      end
       for (i = 0; i < LANES; i = i + 1) begin
+        if (u_alloc[i] && (u_victim[i] == s[SLOT_W-1:0])) begin
+          u_victim_hot[s] = 1'b1;
+        end
         if (u_act[i] && (u_slot_reg[i*SLOT_W+:SLOT_W] == s[SLOT_W-1:0])) begin
           u_touch_hot[s] = 1'b1;
         end
       end
     end
-    u_wb_push = u_alloc_any && (slot_state_reg[u_victim] == SLOT_VALID);
+    u_wb_used = {1'b0, wb_count};
+    for (i = 0; i < LANES; i = i + 1) begin
+      u_wb_push[i] = u_alloc[i] && (slot_state_reg[u_victim[i]] == SLOT_VALID);
+      u_wb_used = u_wb_used + {{(WBQ_USED_W - 1) {1'b0}}, u_wb_push[i]};
+    end
   end
 
   // lookup
@@ -244,69 +249,119 @@ module mpf_stride (
       .diff(a_diff[1])
   );
 
-  // one allocation per cycle
-  reg need0;
-  reg need1;
-  reg alloc_lane;
-  reg [SET_W-1:0] alloc_set;
+  // allocation, up to two per cycle
+  reg [LANES-1:0] need;
+  reg [SET_W-1:0] alloc_set[0:LANES-1];
+  reg same_set;
   reg [SLOTS-1:0] a_busy;
-  reg [SLOTS-1:0] in_set;
-  reg [SLOT_W:0] set_count;
-  reg set_full;
-  reg wb_room;
-  reg [SLOTS-1:0] eligible;
-  reg [SLOTS-1:0] eligible_empty;
-  reg victim_found;
-  reg [SLOT_W-1:0] victim;
-  reg mshr_found;
-  reg [MSHR_W-1:0] mshr_pick;
+  reg [SLOTS-1:0] in_set[0:LANES-1];
+  reg [SLOT_W:0] set_count[0:LANES-1];
+  reg [LANES-1:0] set_full;
+  reg [LANES-1:0] wb_room;
+  reg [SLOTS-1:0] eligible[0:LANES-1];
+  reg [SLOTS-1:0] eligible_empty[0:LANES-1];
+  reg [SLOTS-1:0] eligible_valid[0:LANES-1];
+  reg [SLOTS-1:0] older_count_zero[0:LANES-1];
+  reg [SLOTS-1:0] older_count_one[0:LANES-1];
+  reg [SLOTS-1:0] older;
+  reg [LANES-1:0] have_empty;
+  reg [LANES-1:0] have_oldest;
+  reg have_second;
+  reg [SLOT_W-1:0] empty_pick[0:LANES-1];
+  reg [SLOT_W-1:0] oldest[0:LANES-1];
+  reg [SLOT_W-1:0] second;
+  reg [LANES-1:0] victim_found;
+  reg [SLOT_W-1:0] victim[0:LANES-1];
   reg [MSHRS-1:0] mshr_free;
-  reg alloc_ok;
+  reg mshr_found;
+  reg mshr_two;
+  reg [MSHR_W-1:0] mshr_low;
+  reg [MSHR_W-1:0] mshr_high;
+  reg [LANES-1:0] mshr_ok;
+  reg [MSHR_W-1:0] a_mshr[0:LANES-1];
   reg [LANES-1:0] a_accept;
   reg [LANES-1:0] a_alloc;
   reg [SLOT_W-1:0] a_target[0:LANES-1];
 
   always @* begin
-    need0 = s_rec_valid[0] && !a_hit[0];
-    need1 = s_rec_valid[1] && !a_hit[1] && !a_pair;
-    alloc_lane = !need0;
-    alloc_set = a_hash[alloc_lane][SET_W-1:0];
-
-    a_busy = a_cam[0] | a_cam[1];
-    set_count = {(SLOT_W + 1) {1'b0}};
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      in_set[s] = (slot_state_reg[s] != SLOT_EMPTY) && !u_victim_hot[s] &&
-          (slot_hash_reg[s][SET_W-1:0] == alloc_set);
-      set_count = set_count + {{SLOT_W{1'b0}}, in_set[s]};
+    need[0] = s_rec_valid[0] && !a_hit[0];
+    need[1] = s_rec_valid[1] && !a_hit[1] && !a_pair;
+    a_busy  = a_cam[0] | a_cam[1];
+    for (i = 0; i < LANES; i = i + 1) begin
+      alloc_set[i] = a_hash[i][SET_W-1:0];
     end
-    if (u_alloc_any && (u_alloc_hash[SET_W-1:0] == alloc_set)) begin
-      set_count = set_count + 1'b1;
-    end
-    // with four slots in the set, only one of them can give up its way
-    set_full = (set_count >= SET_LIMIT);
-    wb_room  = ({1'b0, wb_count} + {{WBQ_COUNT_W{1'b0}}, u_wb_push}) < {1'b0, WBQ_SIZE};
+    same_set = (alloc_set[0] == alloc_set[1]);
 
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      eligible[s] = !u_touch_hot[s] && !a_busy[s] &&
-          (((slot_state_reg[s] == SLOT_EMPTY) && !set_full) ||
-           ((slot_state_reg[s] == SLOT_VALID) && wb_room && (!set_full || in_set[s])));
-      eligible_empty[s] = eligible[s] && (slot_state_reg[s] == SLOT_EMPTY);
-    end
-
-    victim_found = 1'b0;
-    victim = {SLOT_W{1'b0}};
-    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (eligible_empty[s]) begin
-        victim_found = 1'b1;
-        victim = s[SLOT_W-1:0];
+    // Lane 1 counts lane 0's miss in a shared set and its write-back whether
+    // or not lane 0 allocates, which keeps the two victim searches parallel.
+    for (i = 0; i < LANES; i = i + 1) begin
+      set_count[i] = {(SLOT_W + 1) {1'b0}};
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        in_set[i][s] = (slot_state_reg[s] != SLOT_EMPTY) && !u_victim_hot[s] &&
+            (slot_hash_reg[s][SET_W-1:0] == alloc_set[i]);
+        set_count[i] = set_count[i] + {{SLOT_W{1'b0}}, in_set[i][s]};
+      end
+      for (k = 0; k < LANES; k = k + 1) begin
+        if (u_alloc[k] && (u_hash_reg[k*HASH_W+:SET_W] == alloc_set[i])) begin
+          set_count[i] = set_count[i] + 1'b1;
+        end
       end
     end
-    if (!victim_found) begin
+    if (need[0] && same_set) begin
+      set_count[1] = set_count[1] + 1'b1;
+    end
+    wb_room[0] = u_wb_used < WBQ_SIZE;
+    wb_room[1] = (u_wb_used + {{(WBQ_USED_W - 1) {1'b0}}, need[0]}) < WBQ_SIZE;
+
+    // with four slots in the set, only one of them can give up its way
+    for (i = 0; i < LANES; i = i + 1) begin
+      set_full[i] = (set_count[i] >= SET_LIMIT);
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        eligible[i][s] = !u_touch_hot[s] && !a_busy[s] &&
+            (((slot_state_reg[s] == SLOT_EMPTY) && !set_full[i]) ||
+             ((slot_state_reg[s] == SLOT_VALID) && wb_room[i] && (!set_full[i] || in_set[i][s])));
+        eligible_empty[i][s] = eligible[i][s] && (slot_state_reg[s] == SLOT_EMPTY);
+        eligible_valid[i][s] = eligible[i][s] && (slot_state_reg[s] == SLOT_VALID);
+      end
+    end
+
+    // rank of each eligible valid slot by recency, zero for the oldest
+    for (i = 0; i < LANES; i = i + 1) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        older = slot_newer_reg[s] & eligible_valid[i];
+        older_count_zero[i][s] = eligible_valid[i][s] && (older == {SLOTS{1'b0}});
+        older_count_one[i][s] = eligible_valid[i][s] && (older != {SLOTS{1'b0}}) &&
+            ((older & (older - 1'b1)) == {SLOTS{1'b0}});
+      end
+    end
+
+    // lane 0 takes the lowest empty slot, lane 1 the highest
+    for (i = 0; i < LANES; i = i + 1) begin
+      have_empty[i] = |eligible_empty[i];
+      have_oldest[i] = |older_count_zero[i];
+      empty_pick[i] = {SLOT_W{1'b0}};
+      oldest[i] = {SLOT_W{1'b0}};
       for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-        if (eligible[s] && ((slot_newer_reg[s] & eligible) == {SLOTS{1'b0}})) begin
-          victim_found = 1'b1;
-          victim = s[SLOT_W-1:0];
+        if (older_count_zero[i][s]) begin
+          oldest[i] = s[SLOT_W-1:0];
         end
+      end
+    end
+    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
+      if (eligible_empty[0][s]) begin
+        empty_pick[0] = s[SLOT_W-1:0];
+      end
+    end
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (eligible_empty[1][s]) begin
+        empty_pick[1] = s[SLOT_W-1:0];
+      end
+    end
+    have_second = |older_count_one[1];
+    second = {SLOT_W{1'b0}};
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (older_count_one[1][s]) begin
+        second = s[SLOT_W-1:0];
       end
     end
 
@@ -315,24 +370,51 @@ module mpf_stride (
     if (inst_valid) begin
       mshr_free[inst_mshr] = 1'b1;
     end
-    if (u_alloc_any) begin
-      mshr_free[u_mshr_reg] = 1'b0;
-    end
-    mshr_found = |mshr_free;
-    mshr_pick  = {MSHR_W{1'b0}};
-    for (k = MSHRS - 1; k >= 0; k = k - 1) begin
-      if (mshr_free[k]) begin
-        mshr_pick = k[MSHR_W-1:0];
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (u_alloc[i]) begin
+        mshr_free[u_mshr[i]] = 1'b0;
       end
     end
+    mshr_found = |mshr_free;
+    mshr_low   = {MSHR_W{1'b0}};
+    mshr_high  = {MSHR_W{1'b0}};
+    for (k = MSHRS - 1; k >= 0; k = k - 1) begin
+      if (mshr_free[k]) begin
+        mshr_low = k[MSHR_W-1:0];
+      end
+    end
+    for (k = 0; k < MSHRS; k = k + 1) begin
+      if (mshr_free[k]) begin
+        mshr_high = k[MSHR_W-1:0];
+      end
+    end
+    mshr_two = mshr_found && (mshr_low != mshr_high);
 
-    alloc_ok = victim_found && mshr_found;
-    a_alloc[0] = need0 && alloc_ok;
-    a_alloc[1] = need1 && !need0 && alloc_ok;
+    // lane 0
+    victim_found[0] = have_empty[0] || have_oldest[0];
+    victim[0] = have_empty[0] ? empty_pick[0] : oldest[0];
+    mshr_ok[0] = mshr_found;
+    a_mshr[0] = mshr_low;
+    a_alloc[0] = need[0] && victim_found[0] && mshr_ok[0];
+
+    // lane 1 steps past the slot and miss entry lane 0 takes
+    victim_found[1] = 1'b1;
+    if (have_empty[1] && !(a_alloc[0] && (empty_pick[1] == victim[0]))) begin
+      victim[1] = empty_pick[1];
+    end else if (have_oldest[1] && !(a_alloc[0] && (oldest[1] == victim[0]))) begin
+      victim[1] = oldest[1];
+    end else begin
+      victim[1] = second;
+      victim_found[1] = have_second && have_oldest[1] && a_alloc[0] && (oldest[1] == victim[0]);
+    end
+    mshr_ok[1]  = a_alloc[0] ? mshr_two : mshr_found;
+    a_mshr[1]   = a_alloc[0] ? mshr_high : mshr_low;
+    a_alloc[1]  = need[1] && victim_found[1] && mshr_ok[1];
+
     a_accept[0] = s_rec_valid[0] && (a_hit[0] || a_alloc[0]);
     a_accept[1] = s_rec_valid[1] && (a_pair ? a_accept[0] : (a_hit[1] || a_alloc[1]));
-    a_target[0] = a_alloc[0] ? victim : a_slot[0];
-    a_target[1] = a_pair ? a_target[0] : (a_alloc[1] ? victim : a_slot[1]);
+    a_target[0] = a_alloc[0] ? victim[0] : a_slot[0];
+    a_target[1] = a_pair ? a_target[0] : (a_alloc[1] ? victim[1] : a_slot[1]);
   end
 
   always @(posedge clk) begin
@@ -354,7 +436,7 @@ module mpf_stride (
       u_slot_reg[i*SLOT_W+:SLOT_W] <= a_target[i];
       u_diff_reg[i*DIFF_W+:DIFF_W] <= a_diff[i];
     end
-    u_mshr_reg <= mshr_pick;
+    u_mshr_reg <= {a_mshr[1], a_mshr[0]};
     u_hash_reg <= s_rec_hash;
     u_va_reg   <= s_rec_va;
     u_gen_reg  <= s_rec_gen;
@@ -547,21 +629,23 @@ module mpf_stride (
       end
     end
 
-    // allocation
-    if (u_alloc_any) begin
-      slot_state_next[u_victim] = SLOT_FILL;
-      slot_hash_next[u_victim] = u_alloc_hash;
-      slot_way_known_next[u_victim] = 1'b0;
-      slot_ra_next[u_victim] = 1'b0;
-      slot_mshr_next[u_victim] = u_mshr_reg;
-      mshr_busy_next[u_mshr_reg] = 1'b1;
-      if (u_follow[1]) begin
-        slot_last_next[u_victim] = u_va_reg[VA_W+:LAST_W];
-        mshr_list_next[u_mshr_reg*LIST_STORE] = u_diff[1];
-        mshr_count_next[u_mshr_reg] = 3'd2;
-      end else begin
-        slot_last_next[u_victim] = u_va_reg[u_alloc_lane*VA_W+:LAST_W];
-        mshr_count_next[u_mshr_reg] = 3'd1;
+    // allocations
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (u_alloc[i]) begin
+        slot_state_next[u_victim[i]] = SLOT_FILL;
+        slot_hash_next[u_victim[i]] = u_hash_reg[i*HASH_W+:HASH_W];
+        slot_way_known_next[u_victim[i]] = 1'b0;
+        slot_ra_next[u_victim[i]] = 1'b0;
+        slot_mshr_next[u_victim[i]] = u_mshr[i];
+        mshr_busy_next[u_mshr[i]] = 1'b1;
+        if ((i == 0) && u_follow[1]) begin
+          slot_last_next[u_victim[i]] = u_va_reg[VA_W+:LAST_W];
+          mshr_list_next[u_mshr[i]*LIST_STORE] = u_diff[1];
+          mshr_count_next[u_mshr[i]] = 4'd2;
+        end else begin
+          slot_last_next[u_victim[i]] = u_va_reg[i*VA_W+:LAST_W];
+          mshr_count_next[u_mshr[i]]  = 4'd1;
+        end
       end
     end
 
@@ -620,6 +704,13 @@ module mpf_stride (
   reg [SLOTS-1:0] slot_held;
   reg [SLOTS*SET_W-1:0] slot_set_flat;
   reg [SLOTS*WAY_W-1:0] slot_way_flat;
+  reg [LANES*SLOT_W-1:0] fill_slot;
+  reg [LANES*SET_W-1:0] fill_set;
+  reg [LANES*TAG_W-1:0] fill_tag;
+  reg [LANES*LAST_W-1:0] fill_va;
+  reg [LANES*SET_W-1:0] wb_set;
+  reg [LANES*WAY_W-1:0] wb_way;
+  reg [LANES*ENTRY_W-1:0] wb_entry;
 
   always @* begin
     for (s = 0; s < SLOTS; s = s + 1) begin
@@ -627,6 +718,20 @@ module mpf_stride (
           ((slot_state_reg[s] == SLOT_FILL) && slot_way_known_reg[s]);
       slot_set_flat[s*SET_W+:SET_W] = slot_hash_reg[s][SET_W-1:0];
       slot_way_flat[s*WAY_W+:WAY_W] = slot_way_reg[s];
+    end
+    for (i = 0; i < LANES; i = i + 1) begin
+      fill_slot[i*SLOT_W+:SLOT_W] = u_victim[i];
+      fill_set[i*SET_W+:SET_W] = u_hash_reg[i*HASH_W+:SET_W];
+      fill_tag[i*TAG_W+:TAG_W] = u_hash_reg[i*HASH_W+SET_W+:TAG_W];
+      fill_va[i*LAST_W+:LAST_W] = u_va_reg[i*VA_W+:LAST_W];
+      wb_set[i*SET_W+:SET_W] = slot_hash_reg[u_victim[i]][SET_W-1:0];
+      wb_way[i*WAY_W+:WAY_W] = slot_way_reg[u_victim[i]];
+      wb_entry[i*ENTRY_W+:ENTRY_W] = {
+        slot_hash_reg[u_victim[i]][HASH_W-1:SET_W],
+        slot_last_reg[u_victim[i]],
+        slot_stride_reg[u_victim[i]],
+        slot_q_reg[u_victim[i]]
+      };
     end
   end
 
@@ -637,25 +742,23 @@ module mpf_stride (
       .WBQ_DEPTH  (WBQ_DEPTH),
       .WBQ_PTR_W  (WBQ_PTR_W),
       .WBQ_COUNT_W(WBQ_COUNT_W),
+      .FQ_DEPTH   (MSHRS),
+      .FQ_PTR_W   (MSHR_W),
+      .FQ_COUNT_W (MSHR_W + 1),
       .ENTRY_W    (ENTRY_W)
   ) u_fill (
       .clk(clk),
       .rst_n(rst_n),
-      .s_fill_valid(u_alloc_any),
+      .s_fill_valid(u_alloc),
       .s_fill_mshr(u_mshr_reg),
-      .s_fill_slot(u_victim),
-      .s_fill_set(u_alloc_hash[SET_W-1:0]),
-      .s_fill_tag(u_alloc_hash[HASH_W-1:SET_W]),
-      .s_fill_va(u_va_reg[u_alloc_lane*VA_W+:LAST_W]),
+      .s_fill_slot(fill_slot),
+      .s_fill_set(fill_set),
+      .s_fill_tag(fill_tag),
+      .s_fill_va(fill_va),
       .s_wb_valid(u_wb_push),
-      .s_wb_set(slot_hash_reg[u_victim][SET_W-1:0]),
-      .s_wb_way(slot_way_reg[u_victim]),
-      .s_wb_entry({
-        slot_hash_reg[u_victim][HASH_W-1:SET_W],
-        slot_last_reg[u_victim],
-        slot_stride_reg[u_victim],
-        slot_q_reg[u_victim]
-      }),
+      .s_wb_set(wb_set),
+      .s_wb_way(wb_way),
+      .s_wb_entry(wb_entry),
       .m_wb_count(wb_count),
       .s_slot_held(slot_held),
       .s_slot_set(slot_set_flat),

@@ -7,25 +7,28 @@ module mpf_stride_fill #(
     parameter integer WBQ_DEPTH = 4,
     parameter integer WBQ_PTR_W = 2,
     parameter integer WBQ_COUNT_W = 3,
+    parameter integer FQ_DEPTH = 4,
+    parameter integer FQ_PTR_W = 2,
+    parameter integer FQ_COUNT_W = 3,
     parameter integer ENTRY_W = `MPF_STRIDE_TAG_W + `MPF_STRIDE_LAST_W + `MPF_STRIDE_W + `MPF_Q_W
 ) (
     input wire clk,
     input wire rst_n,
 
-    // fill request, read issued in the request cycle
-    input wire                          s_fill_valid,
-    input wire [            MSHR_W-1:0] s_fill_mshr,
-    input wire [            SLOT_W-1:0] s_fill_slot,
-    input wire [ `MPF_STRIDE_SET_W-1:0] s_fill_set,
-    input wire [ `MPF_STRIDE_TAG_W-1:0] s_fill_tag,
-    input wire [`MPF_STRIDE_LAST_W-1:0] s_fill_va,
+    // fill requests, lane 0 first
+    input wire [                   `MPF_REC_LANES-1:0] s_fill_valid,
+    input wire [            `MPF_REC_LANES*MSHR_W-1:0] s_fill_mshr,
+    input wire [            `MPF_REC_LANES*SLOT_W-1:0] s_fill_slot,
+    input wire [ `MPF_REC_LANES*`MPF_STRIDE_SET_W-1:0] s_fill_set,
+    input wire [ `MPF_REC_LANES*`MPF_STRIDE_TAG_W-1:0] s_fill_tag,
+    input wire [`MPF_REC_LANES*`MPF_STRIDE_LAST_W-1:0] s_fill_va,
 
-    // evicted slot
-    input  wire                         s_wb_valid,
-    input  wire [`MPF_STRIDE_SET_W-1:0] s_wb_set,
-    input  wire [`MPF_STRIDE_WAY_W-1:0] s_wb_way,
-    input  wire [          ENTRY_W-1:0] s_wb_entry,
-    output wire [      WBQ_COUNT_W-1:0] m_wb_count,
+    // evicted slots, lane 0 first
+    input  wire [                  `MPF_REC_LANES-1:0] s_wb_valid,
+    input  wire [`MPF_REC_LANES*`MPF_STRIDE_SET_W-1:0] s_wb_set,
+    input  wire [`MPF_REC_LANES*`MPF_STRIDE_WAY_W-1:0] s_wb_way,
+    input  wire [          `MPF_REC_LANES*ENTRY_W-1:0] s_wb_entry,
+    output wire [                     WBQ_COUNT_W-1:0] m_wb_count,
 
     // ways held by cache slots
     input wire [                  SLOTS-1:0] s_slot_held,
@@ -57,6 +60,7 @@ module mpf_stride_fill #(
   localparam integer Q_W = `MPF_Q_W;
   localparam integer DIFF_W = STRIDE_W + 1;
   localparam integer WORD_W = WAYS * ENTRY_W;
+  localparam integer LANES = `MPF_REC_LANES;
 
   // entry fields, tag at the top
   localparam integer STRIDE_LSB = Q_W;
@@ -66,6 +70,7 @@ module mpf_stride_fill #(
   integer w;
   integer q;
   integer s;
+  integer i;
 
   // table state in flops
   reg [WAYS-1:0] valid_reg[0:SETS-1];
@@ -124,17 +129,96 @@ module mpf_stride_fill #(
   wire ram_wen;
   wire [WORD_W-1:0] ram_wdata;
 
+  // fill queue
+  reg [MSHR_W-1:0] fq_mshr_reg[0:FQ_DEPTH-1];
+  reg [SLOT_W-1:0] fq_slot_reg[0:FQ_DEPTH-1];
+  reg [SET_W-1:0] fq_set_reg[0:FQ_DEPTH-1];
+  reg [TAG_W-1:0] fq_tag_reg[0:FQ_DEPTH-1];
+  reg [LAST_W-1:0] fq_va_reg[0:FQ_DEPTH-1];
+  reg [FQ_PTR_W-1:0] fq_head_reg;
+  reg [FQ_PTR_W-1:0] fq_tail_reg;
+  reg [FQ_COUNT_W-1:0] fq_count_reg;
+
+  // The oldest request reads the table. A queued request is older than both
+  // lanes, and lane 0 is older than lane 1, so the records of every entry
+  // wait at most two cycles for their read.
+  reg fill_read;
+  reg fq_pop;
+  reg [LANES-1:0] fq_push;
+  reg [MSHR_W-1:0] read_mshr;
+  reg [SLOT_W-1:0] read_slot;
+  reg [SET_W-1:0] read_set;
+  reg [TAG_W-1:0] read_tag;
+  reg [LAST_W-1:0] read_va;
+  reg [FQ_PTR_W-1:0] push_ptr[0:LANES-1];
+  reg [FQ_COUNT_W-1:0] fq_count_next;
+
+  always @* begin
+    fq_pop = (fq_count_reg != {FQ_COUNT_W{1'b0}});
+    fill_read = fq_pop || (|s_fill_valid);
+    fq_push = s_fill_valid;
+    read_mshr = fq_mshr_reg[fq_head_reg];
+    read_slot = fq_slot_reg[fq_head_reg];
+    read_set = fq_set_reg[fq_head_reg];
+    read_tag = fq_tag_reg[fq_head_reg];
+    read_va = fq_va_reg[fq_head_reg];
+    if (!fq_pop) begin
+      for (i = LANES - 1; i >= 0; i = i - 1) begin
+        if (s_fill_valid[i]) begin
+          read_mshr = s_fill_mshr[i*MSHR_W+:MSHR_W];
+          read_slot = s_fill_slot[i*SLOT_W+:SLOT_W];
+          read_set  = s_fill_set[i*SET_W+:SET_W];
+          read_tag  = s_fill_tag[i*TAG_W+:TAG_W];
+          read_va   = s_fill_va[i*LAST_W+:LAST_W];
+        end
+      end
+      fq_push[0] = 1'b0;
+      fq_push[1] = s_fill_valid[0] && s_fill_valid[1];
+    end
+    push_ptr[0] = fq_tail_reg;
+    push_ptr[1] = fq_tail_reg + {{(FQ_PTR_W - 1) {1'b0}}, fq_push[0]};
+    fq_count_next = fq_count_reg - {{(FQ_COUNT_W - 1) {1'b0}}, fq_pop} +
+        {{(FQ_COUNT_W - 1) {1'b0}}, fq_push[0]} + {{(FQ_COUNT_W - 1) {1'b0}}, fq_push[1]};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fq_head_reg  <= {FQ_PTR_W{1'b0}};
+      fq_tail_reg  <= {FQ_PTR_W{1'b0}};
+      fq_count_reg <= {FQ_COUNT_W{1'b0}};
+    end else begin
+      fq_count_reg <= fq_count_next;
+      if (fq_pop) begin
+        fq_head_reg <= fq_head_reg + 1'b1;
+      end
+      fq_tail_reg <= fq_tail_reg + {{(FQ_PTR_W - 1) {1'b0}}, fq_push[0]} +
+          {{(FQ_PTR_W - 1) {1'b0}}, fq_push[1]};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (fq_push[i]) begin
+        fq_mshr_reg[push_ptr[i]] <= s_fill_mshr[i*MSHR_W+:MSHR_W];
+        fq_slot_reg[push_ptr[i]] <= s_fill_slot[i*SLOT_W+:SLOT_W];
+        fq_set_reg[push_ptr[i]]  <= s_fill_set[i*SET_W+:SET_W];
+        fq_tag_reg[push_ptr[i]]  <= s_fill_tag[i*TAG_W+:TAG_W];
+        fq_va_reg[push_ptr[i]]   <= s_fill_va[i*LAST_W+:LAST_W];
+      end
+    end
+  end
+
   // write-back issue, fills take the read port first
   wire wbq_head_live;
   wire wbq_pop;
   wire wbq_issue;
 
   assign wbq_head_live = wbq_live_reg[wbq_head_reg];
-  assign wbq_pop = (wbq_count_reg != {WBQ_COUNT_W{1'b0}}) && (!wbq_head_live || !s_fill_valid);
+  assign wbq_pop = (wbq_count_reg != {WBQ_COUNT_W{1'b0}}) && (!wbq_head_live || !fill_read);
   assign wbq_issue = wbq_pop && wbq_head_live;
 
-  assign ram_ren = s_fill_valid || wbq_issue;
-  assign ram_raddr = s_fill_valid ? s_fill_set : wbq_set_reg[wbq_head_reg];
+  assign ram_ren = fill_read || wbq_issue;
+  assign ram_raddr = fill_read ? read_set : wbq_set_reg[wbq_head_reg];
 
   mpf_ram_1r1w #(
       .DEPTH (SETS),
@@ -266,21 +350,27 @@ module mpf_stride_fill #(
     end
   end
 
-  // write-back queue
-  wire wbq_push;
-  wire [WBQ_COUNT_W-1:0] wbq_count_next;
-
-  assign wbq_push = s_wb_valid;
-  assign wbq_count_next = wbq_count_reg + {{(WBQ_COUNT_W - 1) {1'b0}}, wbq_push} -
-      {{(WBQ_COUNT_W - 1) {1'b0}}, wbq_pop};
+  // write-back queue, two pushes per cycle
+  reg [WBQ_PTR_W-1:0] wb_ptr[0:LANES-1];
+  reg [WBQ_COUNT_W-1:0] wbq_count_next;
+  reg [WBQ_PTR_W-1:0] wbq_tail_next;
 
   always @* begin
+    wb_ptr[0] = wbq_tail_reg;
+    wb_ptr[1] = wbq_tail_reg + {{(WBQ_PTR_W - 1) {1'b0}}, s_wb_valid[0]};
+    wbq_tail_next = wbq_tail_reg + {{(WBQ_PTR_W - 1) {1'b0}}, s_wb_valid[0]} +
+        {{(WBQ_PTR_W - 1) {1'b0}}, s_wb_valid[1]};
+    wbq_count_next = wbq_count_reg - {{(WBQ_COUNT_W - 1) {1'b0}}, wbq_pop} +
+        {{(WBQ_COUNT_W - 1) {1'b0}}, s_wb_valid[0]} + {{(WBQ_COUNT_W - 1) {1'b0}}, s_wb_valid[1]};
+
     wbq_live_next = wbq_live_reg & ~wbq_cancel;
     if (wbq_pop) begin
       wbq_live_next[wbq_head_reg] = 1'b0;
     end
-    if (wbq_push) begin
-      wbq_live_next[wbq_tail_reg] = 1'b1;
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (s_wb_valid[i]) begin
+        wbq_live_next[wb_ptr[i]] = 1'b1;
+      end
     end
   end
 
@@ -293,20 +383,20 @@ module mpf_stride_fill #(
     end else begin
       wbq_live_reg  <= wbq_live_next;
       wbq_count_reg <= wbq_count_next;
+      wbq_tail_reg  <= wbq_tail_next;
       if (wbq_pop) begin
         wbq_head_reg <= wbq_head_reg + 1'b1;
-      end
-      if (wbq_push) begin
-        wbq_tail_reg <= wbq_tail_reg + 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (wbq_push) begin
-      wbq_set_reg[wbq_tail_reg]   <= s_wb_set;
-      wbq_way_reg[wbq_tail_reg]   <= s_wb_way;
-      wbq_entry_reg[wbq_tail_reg] <= s_wb_entry;
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (s_wb_valid[i]) begin
+        wbq_set_reg[wb_ptr[i]]   <= s_wb_set[i*SET_W+:SET_W];
+        wbq_way_reg[wb_ptr[i]]   <= s_wb_way[i*WAY_W+:WAY_W];
+        wbq_entry_reg[wb_ptr[i]] <= s_wb_entry[i*ENTRY_W+:ENTRY_W];
+      end
     end
   end
 
@@ -363,7 +453,7 @@ module mpf_stride_fill #(
       f2_valid_reg <= 1'b0;
       f3_valid_reg <= 1'b0;
     end else begin
-      f1_valid_reg <= s_fill_valid;
+      f1_valid_reg <= fill_read;
       f2_valid_reg <= f1_valid_reg;
       f3_valid_reg <= f2_valid_reg;
     end
@@ -378,12 +468,12 @@ module mpf_stride_fill #(
   );
 
   always @(posedge clk) begin
-    if (s_fill_valid) begin
-      f1_mshr_reg <= s_fill_mshr;
-      f1_slot_reg <= s_fill_slot;
-      f1_set_reg  <= s_fill_set;
-      f1_tag_reg  <= s_fill_tag;
-      f1_va_reg   <= s_fill_va;
+    if (fill_read) begin
+      f1_mshr_reg <= read_mshr;
+      f1_slot_reg <= read_slot;
+      f1_set_reg  <= read_set;
+      f1_tag_reg  <= read_tag;
+      f1_va_reg   <= read_va;
     end
     if (f1_valid_reg) begin
       f2_mshr_reg   <= f1_mshr_reg;

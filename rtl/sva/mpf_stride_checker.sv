@@ -2,12 +2,15 @@
 
 module mpf_stride_checker #(
     parameter int SLOTS      = `MPF_STRIDE_CACHE_ENTRIES,
+    parameter int SLOT_W     = 4,
     parameter int MSHRS      = 4,
     parameter int MSHR_W     = 2,
-    parameter int COUNT_W    = 3,
-    parameter int LIST_DEPTH = 6,
+    parameter int COUNT_W    = 4,
+    parameter int LIST_DEPTH = 9,
     parameter int WBQ_DEPTH  = 4,
-    parameter int WBQ_W      = 3
+    parameter int WBQ_W      = 3,
+    parameter int FQ_W       = 3,
+    parameter int FILL_WAIT  = 2
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -24,11 +27,15 @@ module mpf_stride_checker #(
     input logic [                       SLOTS-1:0] slot_way_known,
     input logic [                       MSHRS-1:0] mshr_busy,
     input logic [                     COUNT_W-1:0] mshr_count      [         MSHRS],
-    input logic                                    alloc_try,
-    input logic                                    victim_found,
-    input logic                                    mshr_found,
-    input logic                                    alloc,
-    input logic [                      MSHR_W-1:0] alloc_mshr,
+    input logic [              `MPF_REC_LANES-1:0] need,
+    input logic [              `MPF_REC_LANES-1:0] victim_found,
+    input logic [              `MPF_REC_LANES-1:0] lookup_alloc,
+    input logic [              `MPF_REC_LANES-1:0] alloc,
+    input logic [                      MSHR_W-1:0] alloc_mshr      [`MPF_REC_LANES],
+    input logic [                      SLOT_W-1:0] alloc_slot      [`MPF_REC_LANES],
+    input logic [              `MPF_REC_LANES-1:0] fill_request,
+    input logic                                    fill_read,
+    input logic [                        FQ_W-1:0] fill_waiting,
     input logic                                    install,
     input logic [                      MSHR_W-1:0] install_mshr,
     input logic [              `MPF_REC_LANES-1:0] append,
@@ -38,7 +45,7 @@ module mpf_stride_checker #(
     input logic [              `MPF_REC_LANES-1:0] match,
     input logic [                    `MPF_Q_W-1:0] base_q          [`MPF_REC_LANES],
     input logic [                    `MPF_Q_W-1:0] new_q           [`MPF_REC_LANES],
-    input logic                                    wb_push,
+    input logic [              `MPF_REC_LANES-1:0] wb_push,
     input logic                                    wb_pop,
     input logic [                       WBQ_W-1:0] wb_count,
     input logic                                    way_valid,
@@ -101,11 +108,55 @@ module mpf_stride_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !bad_state);
 
   // miss entries
-  a_mshr_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !mshr_busy[alloc_mshr]);
+  for (genvar i = 0; i < LANES; i++) begin : g_alloc
+    a_mshr_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc[i] |-> !mshr_busy[alloc_mshr[i]]);
+  end
 
-  a_mshr_enough :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_try && victim_found |-> mshr_found);
+  a_alloc_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc[0] && alloc[1] |-> alloc_mshr[0] != alloc_mshr[1] && alloc_slot[0] != alloc_slot[1]);
+
+  // a miss is dropped only when the miss entries or the victims run out
+  int unsigned mshr_idle;
+
+  always_comb begin
+    mshr_idle = 0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (!mshr_busy[m] || (install && install_mshr == MSHR_W'(m))) begin
+        mshr_idle++;
+      end
+    end
+    for (int i = 0; i < LANES; i++) begin
+      if (alloc[i]) begin
+        mshr_idle--;
+      end
+    end
+  end
+
+  a_drop_lane0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      need[0] && !lookup_alloc[0] |-> mshr_idle == 0 || !victim_found[0]);
+
+  a_drop_lane1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      need[1] && !lookup_alloc[1] |-> mshr_idle <= int'(lookup_alloc[0]) || !victim_found[1]);
+
+  a_two_misses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      need == 2'b11 && mshr_idle >= 2 && victim_found == 2'b11 |-> lookup_alloc == 2'b11);
+
+  // fill reads, one per cycle, oldest first
+  a_fill_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_request != '0 || fill_waiting != 0 |-> fill_read);
+
+  a_fill_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fill_waiting) <= FILL_WAIT);
+
+  a_fill_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_request == 2'b11 && fill_waiting == 0 |=> fill_read && fill_waiting == 1);
 
   a_mshr_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) install |-> mshr_busy[install_mshr]);
@@ -120,7 +171,10 @@ module mpf_stride_checker #(
 
   // write-back queue
   a_wbq_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_push |-> int'(wb_count) < WBQ_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_push != '0 |-> int'(wb_count) + $countones(
+      wb_push
+  ) <= WBQ_DEPTH);
 
   a_wbq_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) wb_pop |-> wb_count != 0);
@@ -166,7 +220,9 @@ module mpf_stride_checker #(
   end
 
   // outputs in and after reset
-  logic clocked_reg = 1'b0;
+  logic clocked_reg;
+
+  initial clocked_reg = 1'b0;
 
   always @(posedge clk) clocked_reg <= 1'b1;
 
@@ -204,11 +260,15 @@ bind mpf_stride mpf_stride_checker u_mpf_stride_checker (
     .slot_way_known  (slot_way_known_reg),
     .mshr_busy       (mshr_busy_reg),
     .mshr_count      (mshr_count_reg),
-    .alloc_try       (need0 || need1),
+    .need            (need),
     .victim_found    (victim_found),
-    .mshr_found      (mshr_found),
-    .alloc           (u_alloc_any),
-    .alloc_mshr      (u_mshr_reg),
+    .lookup_alloc    (a_alloc),
+    .alloc           (u_alloc),
+    .alloc_mshr      (u_mshr),
+    .alloc_slot      (u_victim),
+    .fill_request    (u_alloc),
+    .fill_read       (u_fill.fill_read),
+    .fill_waiting    (u_fill.fq_count_reg),
     .install         (inst_valid),
     .install_mshr    (inst_mshr),
     .append          (u_append),

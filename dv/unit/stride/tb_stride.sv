@@ -325,7 +325,9 @@ module tb_stride;
         if (c.rec[i].valid) check_verdict(c.rec[i], i, drops == nvalid);
       end
       if (inst_seen) check_state(inst_seen_slot, "install");
-      if (dut.u_wb_push) check_state(dut.u_victim, "eviction");
+      for (int l = 0; l < REC; l++) begin
+        if (dut.u_wb_push[l]) check_state(dut.u_victim[l], "eviction");
+      end
     end
 
     if (m_cand_valid && rst_seen) begin
@@ -692,6 +694,70 @@ module tb_stride;
     end_test("victim choice beside a hit on the oldest slot", 0, 500);
   endtask
 
+  // new pcs in pairs, burst cycles of two misses each, then idle cycles
+  task automatic miss_pairs(int first, int n, int burst, int idle_cycles, int mode);
+    cyc_t c;
+    int   k = 0;
+    while (k < n) begin
+      for (int b = 0; b < burst && k < n; b++) begin
+        c = idle();
+        c.rec[0] = pc_next(first + k, mode);
+        if (k + 1 < n) c.rec[1] = pc_next(first + k + 1, mode);
+        k += 2;
+        stim.push_back(c);
+      end
+      repeat (idle_cycles) stim.push_back(idle());
+    end
+  endtask
+
+  task automatic test_two_misses();
+    begin_test("two misses per cycle on different pcs, different sets");
+    ctrl_d = 5'd3;
+    make_pcs(12, 1, 5, 16);
+    miss_pairs(0, 12, 1, 2, MODE_EXACT);
+    repeat (8) stim.push_back(idle());
+    make_pcs(12, 1, 5, 16);
+    for (int i = 0; i < 12; i++) pc_hash[i] = hash_of(900 + i, 2 + 5 * i);
+    miss_pairs(0, 12, 2, 6, MODE_EXACT);
+    rotate(0, 12, 1200, 2, 1, MODE_EXACT);
+    end_test("two misses per cycle on different pcs, different sets", 0, 1000);
+
+    begin_test("two misses per cycle on different pcs, same set");
+    ctrl_d = 5'd2;
+    make_pcs(4, 0, 0, 24);
+    for (int i = 0; i < 4; i++) pc_hash[i] = hash_of(800 + 7 * i, 9);
+    // both pairs of the set miss in consecutive cycles
+    miss_pairs(0, 4, 2, 0, MODE_EXACT);
+    repeat (8) stim.push_back(idle());
+    rotate(0, 4, 200, 2, 1, MODE_EXACT);
+    end_test("two misses per cycle on different pcs, same set", 0, 180);
+
+    begin_test("two misses per cycle, same set refilled from the table");
+    ctrl_d = 5'd2;
+    make_pcs(20, 20, 1, 40);
+    for (int i = 0; i < 4; i++) pc_hash[i] = hash_of(820 + 3 * i, 11);
+    miss_pairs(0, 4, 1, 3, MODE_EXACT);
+    rotate(0, 4, 40, 2, 1, MODE_EXACT);
+    // sixteen other pcs, paced, push the set out to the table
+    miss_pairs(4, 16, 1, 3, MODE_EXACT);
+    rotate(4, 16, 64, 2, 3, MODE_EXACT);
+    // The set comes back as two same-cycle misses per cycle. A miss is never
+    // confident, so those records are judged by implication and the refilled
+    // state by the install check.
+    miss_pairs(0, 4, 2, 6, MODE_IMPLY);
+    rotate(0, 4, 200, 2, 1, MODE_EXACT);
+    end_test("two misses per cycle, same set refilled from the table", 0, 200);
+
+    // Six new pcs in three consecutive cycles: the first four take every
+    // miss entry, so both records of the third cycle are dropped.
+    begin_test("miss entries exhausted");
+    ctrl_d = 5'd2;
+    make_pcs(6, 30, 3, 8);
+    miss_pairs(0, 6, 3, 8, MODE_EXACT);
+    rotate(0, 6, 300, 2, 1, MODE_EXACT);
+    end_test("miss entries exhausted", 2, 250);
+  endtask
+
   task automatic test_hysteresis();
     longint d[$];
     longint s = 24;
@@ -898,7 +964,7 @@ module tb_stride;
   endtask
 
   // hazard paths seen in the design, counted over the whole run
-  localparam int EVENTS = 10;
+  localparam int EVENTS = 12;
   int events[EVENTS];
   string event_name[EVENTS] = '{
       "fill read meets last-cycle write",
@@ -910,7 +976,9 @@ module tb_stride;
       "eviction forced inside a full set",
       "record joins its install",
       "record held for a fill",
-      "two records of one entry in one cycle"
+      "two records of one entry in one cycle",
+      "two allocations in one cycle",
+      "fill read waits for the port"
   };
 
   always @(posedge clk) begin
@@ -930,10 +998,12 @@ module tb_stride;
       if (dut.u_fill.wbq_issue && dut.u_fill.wbq_cancel[dut.u_fill.wbq_head_reg]) events[3]++;
       if ((dut.u_fill.wbq_cancel & dut.u_fill.wbq_live_reg) != 0) events[4]++;
       if (dut.inst_valid && dut.inst_found) events[5]++;
-      if (dut.set_full && dut.a_alloc != 0) events[6]++;
+      if ((dut.set_full & dut.a_alloc) != 0) events[6]++;
       if (dut.u_join != 0) events[7]++;
       if (dut.u_append != 0) events[8]++;
       if (dut.chained) events[9]++;
+      if (dut.u_alloc == 2'b11) events[10]++;
+      if (dut.u_fill.fq_count_reg != 0) events[11]++;
     end
   end
 
@@ -969,6 +1039,7 @@ module tb_stride;
     test_same_set();
     test_wb_burst();
     test_victim_hit();
+    test_two_misses();
     test_hysteresis();
     test_range();
     test_run_ahead();
