@@ -1,4 +1,4 @@
-UNIT_TESTS := test-unit-xlat test-unit-regs test-unit-stride test-unit-chase test-unit-dep
+UNIT_TESTS := test-unit-xlat test-unit-regs test-unit-stride test-unit-chase test-unit-dep test-unit-link
 
 .PHONY: test-unit $(UNIT_TESTS)
 
@@ -19,3 +19,6 @@ test-unit-chase:
 
 test-unit-dep:
 	$(MAKE) --no-print-directory -C dv/unit/dep BUILD=$(abspath $(BUILD))/dep
+
+test-unit-link:
+	$(MAKE) --no-print-directory -C dv/unit/link BUILD=$(abspath $(BUILD))/link

@@ -105,9 +105,6 @@ module mpf_link (
   localparam integer PAYLOAD_W = P_SELF_STAMP + TW;
   localparam integer VERDICT_W = 2 + SW;
 
-  integer l;
-  integer b;
-  integer lane;
 
   // group order for observation visibility
   reg [SEQ_W-1:0] seq_reg;
@@ -161,7 +158,9 @@ module mpf_link (
   reg [L-1:0] r_live;
   reg [L-1:0] r_self;
   reg [L-1:0] stg_valid;
-  always @(*) begin
+  always @(*) begin : p_r_live
+    integer l;
+
     for (l = 0; l < L; l = l + 1) begin
       r_live[l] = r_valid_reg[l] && r_gen_reg[l*GW+:GW] == ctx_gen && !ctx_switch;
       r_self[l] = r_obs_valid_reg[l] && r_obs_hash_reg[l*HW+:HW] == r_hash_reg[l*HW+:HW];
@@ -221,7 +220,9 @@ module mpf_link (
   reg [L-1:0] is_op;
   reg [L-1:0] r_bank;
   reg [`MPF_LINK_IDX_W-1:0] r_index[0:L-1];
-  always @(*) begin
+  always @(*) begin : p_r_bank
+    integer l;
+
     for (l = 0; l < L; l = l + 1) begin
       r_bank[l] = r_hash_reg[l*HW];
       r_index[l] = r_hash_reg[l*HW+:`MPF_LINK_IDX_W];
@@ -233,7 +234,9 @@ module mpf_link (
 
   // an issued op on an empty entry is bound to allocate it, so later
   // instances count as producers before the valid bit is written
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_producer
+    integer lane;
+
     if (!rst_n) begin
       producer_reg <= {`MPF_LINK_ENTRIES{1'b0}};
     end else begin
@@ -260,7 +263,10 @@ module mpf_link (
   wire [  VERDICT_W-1:0] q_head_verdict[0:L-1];
 
   reg  [  PAYLOAD_W-1:0] r_payload     [0:L-1];
-  always @(*) begin
+  always @(*) begin : p_r_payload
+    integer l;
+    integer b;
+
     for (l = 0; l < L; l = l + 1) begin
       r_payload[l] = {
         r_obs_stamp_reg[l*TW+:TW],
@@ -289,7 +295,9 @@ module mpf_link (
   reg [L*QPTR_W-1:0] vdest_slot_reg;
   reg [VERDICT_W-1:0] head_verdict[0:L-1];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_vdest_valid
+    integer lane;
+
     if (!rst_n || ctx_switch) begin
       vdest_valid_reg <= {L{1'b0}};
     end else begin
@@ -299,14 +307,19 @@ module mpf_link (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_vdest_bank
+    integer lane;
+
     for (lane = 0; lane < L; lane = lane + 1) begin
       vdest_bank_reg[lane] <= r_bank[lane];
       vdest_slot_reg[lane*QPTR_W+:QPTR_W] <= q_push_slot[r_bank[lane]][lane*QPTR_W+:QPTR_W];
     end
   end
 
-  always @(*) begin
+  always @(*) begin : p_q_pop
+    integer l;
+    integer b;
+
     for (b = 0; b < L; b = b + 1) begin
       q_pop[b] = q_head_valid[b] && !ctx_switch;
       head_verdict[b] = q_head_verdict[b];
@@ -341,7 +354,10 @@ module mpf_link (
   reg [L-1:0] s1_bypass;
   reg found;
 
-  always @(*) begin
+  always @(*) begin : p_limbo
+    integer l;
+    integer b;
+
     for (b = 0; b < L; b = b + 1) begin
       limbo[b] = 1'b0;
       for (l = 0; l < L; l = l + 1) begin
@@ -381,7 +397,9 @@ module mpf_link (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_r_bypassed
+    integer lane;
+
     if (!rst_n) begin
       r_bypassed_reg <= {L{1'b0}};
     end else begin
@@ -519,7 +537,10 @@ module mpf_link (
 
   // event counts, carried over when a cycle brings more than a field holds
   reg [1:0] queue_drops;
-  always @(*) begin
+  always @(*) begin : p_queue_drops
+    integer l;
+    integer b;
+
     queue_drops = 2'd0;
     for (b = 0; b < L; b = b + 1) begin
       for (l = 0; l < L; l = l + 1) begin

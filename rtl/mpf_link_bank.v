@@ -128,16 +128,12 @@ module mpf_link_bank #(
   localparam integer CBUF_DEPTH = 4;
   localparam integer FLIP_DEPTH = 8;
 
-  integer               i;
-  integer               c;
-  integer               a;
-  integer               slot;
 
   // table
-  wire    [ENTRY_W-1:0] ram_rdata;
-  reg     [ENTRY_W-1:0] write_entry;
-  wire                  write_en;
-  reg     [     IW-1:0] write_index;
+  wire [ENTRY_W-1:0] ram_rdata;
+  reg  [ENTRY_W-1:0] write_entry;
+  wire               write_en;
+  reg  [     IW-1:0] write_index;
 
   mpf_ram_1r1w #(
       .DEPTH (`MPF_LINK_BANK_ENTRIES),
@@ -269,7 +265,10 @@ module mpf_link_bank #(
   reg [4:0] cand_count;
   reg [4:0] purge_count;
 
-  always @(*) begin
+  always @(*) begin : p_obs_valid
+    integer i;
+    integer c;
+
     if (s2_self_valid) begin
       obs_valid = {ob_sel_valid[S-2:0], 1'b1};
       obs_from_ob = {{(S - 1) {1'b1}}, 1'b0};
@@ -315,7 +314,10 @@ module mpf_link_bank #(
   reg  [      S*A-1:0] beta_ok;
   reg  [    SUM_W-1:0] high;
 
-  always @(*) begin
+  always @(*) begin : p_sub_a
+    integer c;
+    integer a;
+
     for (c = 0; c < S; c = c + 1) begin
       for (a = 0; a < A; a = a + 1) begin
         sub_a[(c*A+a)*SUM_W+:SUM_W] = {{(SUM_W - VW) {obs_va[c*VW+VW-1]}}, obs_va[c*VW+:VW]};
@@ -340,7 +342,9 @@ module mpf_link_bank #(
   endgenerate
 
   // a beta_i of -2^47 is kept out because that value marks an unusable beta
-  always @(*) begin
+  always @(*) begin : p_high
+    integer i;
+
     high = {SUM_W{1'b0}};
     for (i = 0; i < S * A; i = i + 1) begin
       high = diff[i*SUM_W+:SUM_W];
@@ -359,7 +363,9 @@ module mpf_link_bank #(
   // hop chase state for this producer
   reg hop_active;
   reg hop_parked;
-  always @(*) begin
+  always @(*) begin : p_hop_active
+    integer i;
+
     hop_active = 1'b0;
     hop_parked = 1'b0;
     for (i = 0; i < `MPF_CHASE_ENTRIES; i = i + 1) begin
@@ -553,7 +559,9 @@ module mpf_link_bank #(
   reg self_pred;
   reg [VW-1:0] self_va;
   reg self_va_ok;
-  always @(*) begin
+  always @(*) begin : p_self_pred
+    integer i;
+
     self_pred = 1'b0;
     self_va = {VW{1'b0}};
     self_va_ok = 1'b0;
@@ -727,7 +735,9 @@ module mpf_link_bank #(
   wire flip_pop = (flip_count_reg != 4'd0);
 
   // flips beyond the free space are lost
-  always @(*) begin
+  always @(*) begin : p_flip_pushes
+    integer i;
+
     flip_pushes = 3'd0;
     for (i = 0; i < S; i = i + 1) begin
       flip_write[i] = flip[i] && (({1'b0, flip_pushes} + flip_count_reg) < FLIP_DEPTH[3:0]);
@@ -750,7 +760,9 @@ module mpf_link_bank #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop
+    integer slot;
+
     for (slot = 0; slot < S; slot = slot + 1) begin
       if (flip_write[slot]) begin
         flip_fifo_reg[flip_write_ptr[slot*3+:3]] <= flip_index[slot*`MPF_CSEL_IDX_W+:`MPF_CSEL_IDX_W];

@@ -33,9 +33,6 @@ module mpf_link_direct #(
   localparam integer GW = `MPF_GEN_W;
   localparam integer ITEM_W = VW + 1 + PW + GW;
 
-  integer s;
-  integer t;
-  integer slot;
 
   // candidate stage
   reg [S-1:0] valid_reg;
@@ -66,7 +63,10 @@ module mpf_link_direct #(
   // one candidate per line, lowest slot first, none in the hop line
   reg [S-1:0] keep;
   reg [ITEM_W*S-1:0] item;
-  always @(*) begin
+  always @(*) begin : p_keep
+    integer s;
+    integer t;
+
     for (s = 0; s < S; s = s + 1) begin
       keep[s] = valid_reg[s] && !(kill_reg && va_reg[s*VW+`MPF_LINE_OFF_W+:LW] == kill_line_reg);
       for (t = 0; t < s; t = t + 1) begin
@@ -93,7 +93,9 @@ module mpf_link_direct #(
   reg bypass;
   reg [2:0] room;
 
-  always @(*) begin
+  always @(*) begin : p_bypass
+    integer s;
+
     bypass = 1'b0;
     first = {ITEM_W{1'b0}};
     pushes = 3'd0;
@@ -132,7 +134,9 @@ module mpf_link_direct #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop
+    integer slot;
+
     for (slot = 0; slot < S; slot = slot + 1) begin
       if (push[slot]) begin
         buf_reg[push_ptr[slot*2+:2]] <= item[slot*ITEM_W+:ITEM_W];

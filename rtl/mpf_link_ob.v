@@ -47,27 +47,24 @@ module mpf_link_ob #(
   localparam integer TW = `MPF_STAMP_W;
   localparam integer VW = `MPF_VA_W;
 
-  reg     [    N-1:0] valid_reg;
-  reg     [    N-1:0] old_reg;
-  reg     [   HW-1:0] prod_hash_reg [0:N-1];
-  reg     [   TW-1:0] prod_stamp_reg[0:N-1];
-  reg     [   HW-1:0] cons_hash_reg [0:N-1];
-  reg     [   VW-1:0] va_reg        [0:N-1];
-  reg     [SEQ_W-1:0] seq_reg       [0:N-1];
-  reg     [    N-1:0] lane_reg;
+  reg [    N-1:0] valid_reg;
+  reg [    N-1:0] old_reg;
+  reg [   HW-1:0] prod_hash_reg [0:N-1];
+  reg [   TW-1:0] prod_stamp_reg[0:N-1];
+  reg [   HW-1:0] cons_hash_reg [0:N-1];
+  reg [   VW-1:0] va_reg        [0:N-1];
+  reg [SEQ_W-1:0] seq_reg       [0:N-1];
+  reg [    N-1:0] lane_reg;
   // row i has bit j set when entry i is older than entry j
-  reg     [    N-1:0] older_reg     [0:N-1];
+  reg [    N-1:0] older_reg     [0:N-1];
 
-  integer             i;
-  integer             j;
-  integer             b;
-  integer             k;
-  integer             entry;
-  integer             port;
 
   // producer test
-  reg     [    L-1:0] look_has_c;
-  always @(*) begin
+  reg [    L-1:0] look_has_c;
+  always @(*) begin : p_look_has_c
+    integer i;
+    integer b;
+
     for (b = 0; b < L; b = b + 1) begin
       look_has_c[b] = 1'b0;
       for (i = 0; i < N; i = i + 1) begin
@@ -94,7 +91,12 @@ module mpf_link_ob #(
   reg [2:0] rank;
   reg [N-1:0] younger;
 
-  always @(*) begin
+  always @(*) begin : p_cand_c
+    integer i;
+    integer j;
+    integer b;
+    integer k;
+
     cand_c = {(C * L) {1'b0}};
     sel_valid_c = {(S * L) {1'b0}};
     sel_pos_c = {(5 * S * L) {1'b0}};
@@ -168,7 +170,11 @@ module mpf_link_ob #(
   reg [1:0] need;
   reg [1:0] free_seen;
 
-  always @(*) begin
+  always @(*) begin : p_kept
+    integer i;
+    integer j;
+    integer b;
+
     kept = valid_reg & ~remove[0+:N] & ~remove[C+:N];
     insert[0] = stg_valid[0] && !remove[N] && !remove[C+N];
     insert[1] = stg_valid[1];
@@ -260,7 +266,9 @@ module mpf_link_ob #(
   // verilator lint_off UNUSEDSIGNAL // read only by the bound checker
   reg [N*N-1:0] older_flat;
   // verilator lint_on UNUSEDSIGNAL
-  always @(*) begin
+  always @(*) begin : p_older_flat
+    integer i;
+
     for (i = 0; i < N; i = i + 1) begin
       older_flat[i*N+:N] = older_reg[i];
     end
@@ -271,7 +279,11 @@ module mpf_link_ob #(
   reg [N-1:0] older_next [0:N-1];
   reg [N-1:0] old_next;
 
-  always @(*) begin
+  always @(*) begin : p_loop
+    integer i;
+    integer j;
+    integer b;
+
     j = 0;
     valid_next = kept;
     old_next = old_reg;
@@ -314,7 +326,10 @@ module mpf_link_ob #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_older
+    integer entry;
+    integer port;
+
     for (entry = 0; entry < N; entry = entry + 1) begin
       older_reg[entry] <= older_next[entry];
       for (port = 0; port < L; port = port + 1) begin

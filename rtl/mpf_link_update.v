@@ -48,9 +48,6 @@ module mpf_link_update #(
   localparam [QW-1:0] Q_MAX = {QW{1'b1}};
   localparam [QW-1:0] Q_PREDICT = 2'd2;
 
-  integer s;
-  integer c;
-  integer a;
 
   reg [S-1:0] slot_valid;
   reg [HW-1:0] slot_hash[0:S-1];
@@ -80,7 +77,11 @@ module mpf_link_update #(
   wire [S*SUM_W-1:0] add_sum;
   reg [HW-1:0] hash_in;
 
-  always @(*) begin
+  always @(*) begin : p_slot_valid
+    integer s;
+    integer c;
+    integer a;
+
     // unpack and rank alphas
     for (s = 0; s < S; s = s + 1) begin
       slot_valid[s] = slots[s*SLOT_W+F_VALID];

@@ -80,11 +80,6 @@ module mpf_stride (
   localparam [WBQ_USED_W-1:0] WBQ_SIZE = WBQ_DEPTH[WBQ_USED_W-1:0];
   localparam [SLOT_W:0] SET_LIMIT = WAYS[SLOT_W:0];
 
-  integer i;
-  integer k;
-  integer s;
-  integer p;
-  integer j;
 
   // The enable is applied at translation, where the drop is counted. Every
   // record trains, and the table outlives a context switch because
@@ -172,7 +167,10 @@ module mpf_stride (
   reg [LANES-1:0] u_wb_push;
   reg [WBQ_USED_W-1:0] u_wb_used;
 
-  always @* begin
+  always @* begin : p_u_act
+    integer i;
+    integer s;
+
     for (i = 0; i < LANES; i = i + 1) begin
       u_act[i] = u_valid_reg[i] && u_accept_reg[i];
       u_alloc[i] = u_act[i] && u_alloc_reg[i];
@@ -207,7 +205,11 @@ module mpf_stride (
   reg a_fwd;
   reg a_pair;
 
-  always @* begin
+  always @* begin : p_a_hash
+    integer i;
+    integer k;
+    integer s;
+
     for (i = 0; i < LANES; i = i + 1) begin
       a_hash[i] = s_rec_hash[i*HASH_W+:HASH_W];
       a_slot[i] = {SLOT_W{1'b0}};
@@ -283,7 +285,11 @@ module mpf_stride (
   reg [LANES-1:0] a_alloc;
   reg [SLOT_W-1:0] a_target[0:LANES-1];
 
-  always @* begin
+  always @* begin : p_need
+    integer i;
+    integer k;
+    integer s;
+
     need[0] = s_rec_valid[0] && !a_hit[0];
     need[1] = s_rec_valid[1] && !a_hit[1] && !a_pair;
     a_busy  = a_cam[0] | a_cam[1];
@@ -431,7 +437,9 @@ module mpf_stride (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_u_slot_2
+    integer i;
+
     for (i = 0; i < LANES; i = i + 1) begin
       u_slot_reg[i*SLOT_W+:SLOT_W] <= a_target[i];
       u_diff_reg[i*DIFF_W+:DIFF_W] <= a_diff[i];
@@ -459,7 +467,9 @@ module mpf_stride (
   reg chained;
   reg replaced0;
 
-  always @* begin
+  always @* begin : p_u_slot
+    integer i;
+
     for (i = 0; i < LANES; i = i + 1) begin
       u_slot[i] = u_slot_reg[i*SLOT_W+:SLOT_W];
       u_diff[i] = u_diff_reg[i*DIFF_W+:DIFF_W];
@@ -509,7 +519,11 @@ module mpf_stride (
   reg [STRIDE_W-1:0] chain_stride;
   reg [MSHR_W-1:0] inst_m;
 
-  always @* begin
+  always @* begin : p_inst_m
+    integer i;
+    integer p;
+    integer j;
+
     inst_m = inst_mshr;
     chain_en[0] = inst_found;
     chain_diff[0] = inst_diff;
@@ -561,7 +575,11 @@ module mpf_stride (
   reg [COUNT_W-1:0] append_pos[0:LANES-1];
   reg [LIST_INDEX_W-1:0] list_index[0:LANES-1];
 
-  always @* begin
+  always @* begin : p_slot_state_2
+    integer i;
+    integer k;
+    integer s;
+
     for (s = 0; s < SLOTS; s = s + 1) begin
       slot_state_next[s]  = slot_state_reg[s];
       slot_hash_next[s]   = slot_hash_reg[s];
@@ -660,7 +678,10 @@ module mpf_stride (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_slot_state
+    integer k;
+    integer s;
+
     if (!rst_n) begin
       for (s = 0; s < SLOTS; s = s + 1) begin
         slot_state_reg[s] <= SLOT_EMPTY;
@@ -686,7 +707,10 @@ module mpf_stride (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_slot_hash
+    integer k;
+    integer s;
+
     for (s = 0; s < SLOTS; s = s + 1) begin
       slot_hash_reg[s]   <= slot_hash_next[s];
       slot_way_reg[s]    <= slot_way_next[s];
@@ -712,7 +736,10 @@ module mpf_stride (
   reg [LANES*WAY_W-1:0] wb_way;
   reg [LANES*ENTRY_W-1:0] wb_entry;
 
-  always @* begin
+  always @* begin : p_slot_held
+    integer i;
+    integer s;
+
     for (s = 0; s < SLOTS; s = s + 1) begin
       slot_held[s] = (slot_state_reg[s] == SLOT_VALID) ||
           ((slot_state_reg[s] == SLOT_FILL) && slot_way_known_reg[s]);
@@ -779,7 +806,9 @@ module mpf_stride (
   reg [LANES*STRIDE_W-1:0] verdict_stride;
   reg [1:0] drop_count;
 
-  always @* begin
+  always @* begin : p_drop_count
+    integer i;
+
     drop_count = 2'd0;
     for (i = 0; i < LANES; i = i + 1) begin
       verdict_stride[i*STRIDE_W+:STRIDE_W] = u_hit[i] ? base_stride[i] : {STRIDE_W{1'b0}};
@@ -820,7 +849,9 @@ module mpf_stride (
   reg [LANES*WAY_W-1:0] cand_way;
   wire [1:0] cand_drop_count;
 
-  always @* begin
+  always @* begin : p_cand_valid
+    integer i;
+
     for (i = 0; i < LANES; i = i + 1) begin
       cand_valid[i] = u_hit[i] && conf[i] && !slot_ra_reg[u_slot[i]];
       cand_stride[i*STRIDE_W+:STRIDE_W] = base_stride[i];

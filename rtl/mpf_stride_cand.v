@@ -46,8 +46,6 @@ module mpf_stride_cand #(
   localparam integer ITEM_W = VA_W + 1 + PF_ID_W + GEN_W;
   localparam [FIFO_COUNT_W-1:0] FIFO_SIZE = FIFO_DEPTH[FIFO_COUNT_W-1:0];
 
-  integer i;
-  integer k;
 
   // registered request
   reg [LANES-1:0] c1_valid_reg;
@@ -79,7 +77,10 @@ module mpf_stride_cand #(
   reg [LANES*PROD_W-1:0] c1_product;
   reg [PROD_W-1:0] stride_ext;
 
-  always @* begin
+  always @* begin : p_stride_ext
+    integer i;
+    integer k;
+
     for (i = 0; i < LANES; i = i + 1) begin
       stride_ext = {
         {D_W{c1_stride_reg[i*STRIDE_W+STRIDE_W-1]}}, c1_stride_reg[i*STRIDE_W+:STRIDE_W]
@@ -125,7 +126,9 @@ module mpf_stride_cand #(
   reg [VA_W-1:0] base;
   reg [VA_W-1:0] sum;
 
-  always @* begin
+  always @* begin : p_base
+    integer i;
+
     for (i = 0; i < LANES; i = i + 1) begin
       base = c2_va_reg[i*VA_W+:VA_W];
       addend = {
@@ -173,7 +176,9 @@ module mpf_stride_cand #(
   reg [HASH_W-1:0] hash[0:LANES-1];
   reg same_entry;
 
-  always @* begin
+  always @* begin : p_line
+    integer i;
+
     for (i = 0; i < LANES; i = i + 1) begin
       line[i] = c3_va_reg[i*VA_W+LINE_OFF_W+:LINE_W];
       slot[i] = c3_slot_reg[i*SLOT_W+:SLOT_W];
@@ -187,7 +192,9 @@ module mpf_stride_cand #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_line_valid
+    integer i;
+
     if (!rst_n) begin
       line_valid_reg <= {SLOTS{1'b0}};
     end else begin
@@ -199,7 +206,9 @@ module mpf_stride_cand #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop_2
+    integer i;
+
     for (i = 0; i < LANES; i = i + 1) begin
       if (c3_valid_reg[i]) begin
         line_reg[slot[i]] <= line[i];
@@ -225,7 +234,9 @@ module mpf_stride_cand #(
 
   assign fifo_pop = (fifo_count_reg != {FIFO_COUNT_W{1'b0}});
 
-  always @* begin
+  always @* begin : p_fifo_space
+    integer i;
+
     fifo_space = FIFO_SIZE - fifo_count_reg + {{(FIFO_COUNT_W - 1) {1'b0}}, fifo_pop};
     push_count = {FIFO_COUNT_W{1'b0}};
     drop_count = 2'd0;
@@ -263,7 +274,9 @@ module mpf_stride_cand #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop
+    integer i;
+
     for (i = 0; i < LANES; i = i + 1) begin
       if (push[i]) begin
         fifo_reg[push_ptr[i]] <= item[i];

@@ -67,10 +67,6 @@ module mpf_stride_fill #(
   localparam integer LAST_LSB = STRIDE_LSB + STRIDE_W;
   localparam integer TAG_LSB = LAST_LSB + LAST_W;
 
-  integer w;
-  integer q;
-  integer s;
-  integer i;
 
   // table state in flops
   reg [WAYS-1:0] valid_reg[0:SETS-1];
@@ -153,7 +149,9 @@ module mpf_stride_fill #(
   reg [FQ_PTR_W-1:0] push_ptr[0:LANES-1];
   reg [FQ_COUNT_W-1:0] fq_count_next;
 
-  always @* begin
+  always @* begin : p_fq_pop
+    integer i;
+
     fq_pop = (fq_count_reg != {FQ_COUNT_W{1'b0}});
     fill_read = fq_pop || (|s_fill_valid);
     fq_push = s_fill_valid;
@@ -196,7 +194,9 @@ module mpf_stride_fill #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop_2
+    integer i;
+
     for (i = 0; i < LANES; i = i + 1) begin
       if (fq_push[i]) begin
         fq_mshr_reg[push_ptr[i]] <= s_fill_mshr[i*MSHR_W+:MSHR_W];
@@ -244,7 +244,9 @@ module mpf_stride_fill #(
   // merge
   reg [WORD_W-1:0] merged_word;
 
-  always @* begin
+  always @* begin : p_merged_word
+    integer w;
+
     merged_word = w1_word;
     for (w = 0; w < WAYS; w = w + 1) begin
       if (w1_way_reg == w[WAY_W-1:0]) begin
@@ -274,7 +276,11 @@ module mpf_stride_fill #(
   reg [WAY_W-1:0] f1_rank[0:WAYS-1];
   reg [WBQ_PTR_W-1:0] age_index;
 
-  always @* begin
+  always @* begin : p_f1_entry
+    integer w;
+    integer q;
+    integer s;
+
     for (w = 0; w < WAYS; w = w + 1) begin
       // A queued write-back is newer than the ram, and the youngest one wins.
       // The write stage needs no forward because it never shares a cycle
@@ -344,7 +350,9 @@ module mpf_stride_fill #(
   // a way taken by a slot cancels its queued write-back
   reg [WBQ_DEPTH-1:0] wbq_cancel;
 
-  always @* begin
+  always @* begin : p_wbq_cancel
+    integer q;
+
     for (q = 0; q < WBQ_DEPTH; q = q + 1) begin
       wbq_cancel[q] = f1_valid_reg && (wbq_set_reg[q] == f1_set_reg) && (wbq_way_reg[q] == f1_way);
     end
@@ -355,7 +363,9 @@ module mpf_stride_fill #(
   reg [WBQ_COUNT_W-1:0] wbq_count_next;
   reg [WBQ_PTR_W-1:0] wbq_tail_next;
 
-  always @* begin
+  always @* begin : p_wb_ptr
+    integer i;
+
     wb_ptr[0] = wbq_tail_reg;
     wb_ptr[1] = wbq_tail_reg + {{(WBQ_PTR_W - 1) {1'b0}}, s_wb_valid[0]};
     wbq_tail_next = wbq_tail_reg + {{(WBQ_PTR_W - 1) {1'b0}}, s_wb_valid[0]} +
@@ -390,7 +400,9 @@ module mpf_stride_fill #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_loop
+    integer i;
+
     for (i = 0; i < LANES; i = i + 1) begin
       if (s_wb_valid[i]) begin
         wbq_set_reg[wb_ptr[i]]   <= s_wb_set[i*SET_W+:SET_W];
@@ -426,7 +438,10 @@ module mpf_stride_fill #(
   end
 
   // valid bits and fill order per set
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_valid
+    integer w;
+    integer s;
+
     if (!rst_n) begin
       for (s = 0; s < SETS; s = s + 1) begin
         valid_reg[s] <= {WAYS{1'b0}};

@@ -13,6 +13,7 @@ test: build
 build: $(BUILD)/obj/Vmpf_link
 
 $(BUILD)/obj/Vmpf_link: $(SRCS) tb_link.cpp link_ref.h
+	mkdir -p $(BUILD)/obj
 	verilator --cc --exe --build -j 8 --assert --x-initial unique --x-assign unique \
 	  -Wno-fatal -Wno-lint -Wno-style -I$(RTL) --top-module mpf_link \
 	  -CFLAGS "-O1 -std=c++17" -Mdir $(BUILD)/obj $(SRCS) $(abspath tb_link.cpp)
