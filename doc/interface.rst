@@ -417,6 +417,18 @@ entry: the first conflict clears the bit, the second replaces. A new entry
 stores the value and stamp and applies nothing. Every op writes the record's
 value and stamp as the entry's last value.
 
+The following rules settle the cases above in detail. An op applies at most
+four observations, its own self-observation first and then the newest, and at
+most one new consumer takes a slot per op. On a tag match every pending
+observation of the producer that is not applied is purged, while an
+allocation purges nothing. The beta value ``-2^47`` marks an unusable beta.
+A chain-select flip is sent on every mismatch that leaves all ``Q`` of a
+slot at 0. The hysteresis bit is set when some ``Q`` of the entry is 2 or
+more after the op. A slot taken over in an op does not predict in it. Probes
+toward the chain tracker, and the pending K increment, apply only on a tag
+match. Allocating an entry clears its pending K increment and its run-ahead
+proven flag.
+
 A slot *predicts* when its best ``alpha`` (highest ``Q``, ties to the smaller
 ``alpha``) had ``Q >= 2`` before the update and the slot's observation in this
 op, if any, matched. The candidate address is ``alpha * V + beta`` with ``V``
@@ -697,8 +709,9 @@ counter indices and offsets are in ``registers.rst``.
    * - ``DROP_LINK_QUEUE``
      - Link op queue full.
    * - ``DROP_STRIDE_QUEUE``
-     - A stride training record that finds no miss entry, including the
-       second of two records that miss on different PCs in one cycle.
+     - A stride training record that misses the training cache when no miss
+       entry or no victim slot is free (``stride.rst`` gives the exact
+       condition).
    * - ``DROP_CHASE_FULL``
      - Chase allocation with no free entry.
    * - ``DROP_QUEUE_VREAD``, ``_CHASE``, ``_DIRECT``, ``_STRIDE``
