@@ -9,7 +9,7 @@ stride-confident producer and frees itself. A hop entry follows a self-link
 (a list or tree walk), sending the next node's read before its consumer
 candidates, and parks at the hop limit until the producer catches up.
 
-The unit has three modules.
+The unit has four modules.
 
 .. list-table::
    :header-rows: 1
@@ -23,6 +23,8 @@ The unit has three modules.
    * - ``mpf_chase_engine``
      - Word pipeline: size and sign, full-width sums, hop selection and
        candidate emission
+   * - ``mpf_chase_event``
+     - Event queue toward ``mpf_link``, with merging
    * - ``mpf_chase_pick``
      - Round-robin pick of one entry out of 32, used three times
 
@@ -59,7 +61,8 @@ Every field is in flops, about 380 bits per entry.
      - Address of the value to read, and the producer load's size and sign.
    * - hops
      - 4
-     - Reads sent by a hop entry, saturating at 15.
+     - Hops a hop entry is ahead of its producer: reads sent, less the
+       producer's later ops, never below 0.
    * - timer
      - 9
      - Cycles in the current state.
@@ -72,6 +75,10 @@ Every field is in flops, about 380 bits per entry.
    * - payload
      - 208
      - Four slots of valid, self, ``alpha`` code and 48-bit ``beta``.
+   * - drain
+     - 1
+     - Set in a FREE entry whose read was abandoned by a timeout and is not
+       yet answered. See `Timeouts`_.
 
 Entry states
 ------------
@@ -85,7 +92,7 @@ Entry states
      - Leaves to
    * - FREE
      - Unused.
-     - ISSUE on allocation.
+     - ISSUE on allocation (never while drain is set).
    * - ISSUE
      - Needs its read. Timed.
      - SENDING when picked.
@@ -111,11 +118,24 @@ Entry states
        PARK (hop at the limit).
    * - PARK
      - Holds the next hop's VA unrequested. Timed.
-     - ISSUE on a grant.
+     - ISSUE once the hop count is below ``ctrl_hop_limit``.
+
+Timeouts
+--------
 
 A timed state left unchanged for ``CHASE_TIMEOUT`` (256) cycles frees the
 entry and counts ``DROP_TIMEOUT``. An answer in the last cycle wins over the
-timeout.
+timeout, and so does the release of a parked entry.
+
+An entry freed from WAIT still has its read in ``mpf_xlat`` or ``mpf_req``,
+and that read will get its one word or notice later, possibly long after the
+timeout when the L2 or the walker is stalled. The entry is marked drain and is
+not allocated until an answer arrives with its previous entry generation
+(one less than the current one). Allocating it earlier would let the 3-bit
+generation wrap while the old read is out, so that two reads in flight carry
+the same owner and ``owner_gen`` and the old answer could be taken by the new
+chain. Drain flags are cleared by a context switch, because reads of the old
+context are never answered after the switch.
 
 Allocation
 ----------
@@ -124,9 +144,9 @@ Allocations arrive valid-only on two lanes. Lane 0 takes the lowest free
 entry and lane 1 the highest. An allocation whose generation differs from
 ``ctx_gen`` is dropped (``DROP_STALE``), and a run-ahead or hop allocation
 with no free entry is dropped (``DROP_CHASE_FULL``). ``RUNAHEAD`` counts the
-run-ahead allocations taken. A grant moves the parked hop entry of its
-producer index to ISSUE and is ignored when no such entry is parked.
-An allocation of the new generation in the cycle of a context switch is taken
+run-ahead allocations taken. A grant needs no action, because the probe of the
+same producer op has already released the hop (see `Hop chase`_). A grant of
+an older generation is still counted as ``DROP_STALE``. An allocation of the new generation in the cycle of a context switch is taken
 after the entries are cleared.
 
 Read issue
@@ -186,9 +206,20 @@ that its next read, which goes to the ISSUE pick at once, normally reaches
 Hop chase
 ---------
 
+The hop count of an entry is the number of hops it runs ahead of the retiring
+producer. It increments when a read of the entry is sent (the SENDING cycle)
+and decrements, never below 0, for every probe whose index and generation
+equal the entry's producer index and generation. Each later op of the
+producer sends such a probe, so it releases exactly one hop wherever the
+entry is, walking or parked. The allocating op's own probe leaves
+``mpf_link`` one cycle before its allocation and is not counted.
+
 A hop entry updated in stage 3 goes to ISSUE with the next VA when its hop
-count is below ``ctrl_hop_limit``, and to PARK with the next VA otherwise.
-A grant sends one more read, so the chase stays at the limit. A notice
+count is below ``ctrl_hop_limit``, and to PARK with the next VA otherwise. A
+parked entry goes back to ISSUE in the cycle after its hop count falls below
+the limit, so the chase stays ``ctrl_hop_limit`` hops ahead of the producer.
+A lower limit written while the chase is further ahead parks it until the
+producer has caught up. A notice
 (non-canonical, null page, duplicate line in the filter, fault, L2 error)
 ends the chain, which is how a null-terminated list ends at the null page
 and how a cyclic list stops at the filter.
@@ -205,10 +236,20 @@ generation and VA line makes a ``LATE`` event. A ``DUP`` notice taken by a
 run-ahead entry makes a ``DUP`` event, and a word taken by one makes a
 ``WORD`` event.
 
-Each event kind has one pending slot (``DUP``, late on probe lane 0, late on
-probe lane 1, ``WORD``), and one pending event per cycle leaves on
-``m_cevt`` in that order of priority. An event arriving at a slot that is
-still occupied is lost and counted as ``DROP_CHASE_EVT``.
+Up to four events can arise in one cycle (``DUP``, late on probe lane 0, late
+on probe lane 1, ``WORD``). They are registered and then enter an 8-entry
+queue in that order, and the oldest queued event leaves on ``m_cevt`` each
+cycle. An event whose index and kind are already queued, or arrive earlier in
+the same cycle, is merged with that event, because ``mpf_link`` treats a
+repeated event as one (both set a flag). The exception is a ``WORD`` and a
+``DUP`` of one index, which act in opposite directions on the proven flag. An
+event is not merged while the other kind of the pair is queued for its index,
+so that the two reach ``mpf_link`` in order. An event that is neither merged
+nor finds room is lost and counted as ``DROP_CHASE_EVT``.
+
+With merging, each index occupies at most a few entries, and a burst is
+limited by ``mpf_req``, which delivers one word per cycle. Eight entries
+lose no event in the six kernel traces of the top-level testbench.
 
 Context switch
 --------------
@@ -237,7 +278,7 @@ Counters
      - Entry freed after ``CHASE_TIMEOUT``. Several in one cycle are counted
        over the following cycles, up to seven per cycle.
    * - ``DROP_CHASE_EVT``
-     - Event lost to an occupied slot.
+     - Event lost to a full event queue. Up to four per cycle.
    * - ``RUNAHEAD``
      - Run-ahead allocation taken.
    * - ``HOPS``
@@ -249,7 +290,9 @@ Assertions
 ``rtl/sva/mpf_chase_checker.sv`` checks that no entry stays in a timed state
 for more than ``CHASE_TIMEOUT`` cycles, and that an entry moves to READY only
 on a word whose ``owner_gen`` equals the one its own read left with (tracked by
-the checker from ``m_vread`` and ``m_lread``) and never from FREE.
+the checker from ``m_vread`` and ``m_lread``) and never from FREE. It also
+checks that a value read or local read never leaves with an owner and
+``owner_gen`` still carried by an unanswered read.
 
 Unit testbench
 --------------
@@ -270,7 +313,11 @@ from a reference of the chase rules in ``chase_ref.svh``. The script prints
      - Checks
    * - List walk
      - 100 nodes of 16 bytes (next at +0, val at +8): eight reads, park,
-       one read per grant, parked entry times out.
+       one read per producer op (probe followed by its grant), no read for a
+       probe of another index or generation, parked entry times out.
+   * - List lead
+     - Two producer ops while the chase walks its first hops: ten reads, then
+       park.
    * - Cyclic list
      - Six-node cycle: each line read once, the seventh read gets ``DUP``
        and the chain ends.
@@ -283,6 +330,14 @@ from a reference of the chase rules in ``chase_ref.svh``. The script prints
    * - Timeout
      - Answer held 300 cycles: entry freed at 256, late word discarded, entry
        reused.
+   * - Timeout reuse
+     - Answer held 600 cycles while twelve short entries on the null page come
+       and go: no owner and generation reused while the old read is out, every
+       null read noticed, the late word discarded.
+   * - Event burst
+     - Two producers probed late on both lanes every cycle while sixteen
+       run-ahead words return: one ``WORD`` per producer, ``LATE`` for both,
+       no ``DROP_CHASE_EVT``.
    * - Context switch
      - Four reads in flight: no word, candidate or event after the switch,
        stale answers counted, old-generation allocation dropped.

@@ -367,7 +367,9 @@ Assertions
        walk (shadowed from the ports)
    * - Value reads
      - Exactly one request or notice per value read of the current
-       generation, never both, never for a read not pending
+       generation, never both, never for a read not pending. Reads are told
+       apart by owner and ``owner_gen``, which ``mpf_chase`` keeps unique
+       among the reads in flight.
 
 Unit test
 ---------

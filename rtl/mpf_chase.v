@@ -100,11 +100,12 @@ module mpf_chase (
   localparam [STATE_W-1:0] ST_BUSY = 4'd7;
   localparam [STATE_W-1:0] ST_PARK = 4'd8;
 
-  // event slots, in output priority
+  // event lanes, in queue order
   localparam integer EVENTS = 4;
   localparam integer EV_DUP = 0;
   localparam integer EV_LATE0 = 1;
   localparam integer EV_WORD = 3;
+  localparam integer EVENT_DEPTH = 8;
 
   // entries
   reg [STATE_W-1:0] state_reg[0:ENTRIES-1];
@@ -157,13 +158,15 @@ module mpf_chase (
       (egen_reg[s_rnote_owner] == s_rnote_owner_gen);
 
   reg [ENTRIES-1:0] answered;
+  reg [ENTRIES-1:0] unpark;
 
   always @(*) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
       answered[i] = (word_take & (s_word_owner == i[IDX_W-1:0])) |
           (xnote_take & (s_xnote_owner == i[IDX_W-1:0])) |
           (rnote_take & (s_rnote_owner == i[IDX_W-1:0]));
-      expire[i] = is_timed[i] & (timer_reg[i] == TIMER_LAST) & ~answered[i];
+      unpark[i] = is_park[i] & (hops_reg[i] < ctrl_hop_limit);
+      expire[i] = is_timed[i] & (timer_reg[i] == TIMER_LAST) & ~answered[i] & ~unpark[i];
     end
   end
 
@@ -365,10 +368,10 @@ module mpf_chase (
   wire done_continue = done_next & hop_reg[done_entry];
   wire done_below_limit = hops_reg[done_entry] < ctrl_hop_limit;
 
-  // allocations and grants
+  // allocations; a grant is only counted when stale, because the probe of its op
+  // already released the hop
   reg [LANES-1:0] alloc_live;
   reg [LANES-1:0] alloc_stale;
-  reg [LANES-1:0] alloc_grant;
   reg [LANES-1:0] alloc_new;
   reg [`MPF_LINK_IDX_W-1:0] alloc_index[0:LANES-1];
   reg [`MPF_ALLOC_KIND_W-1:0] alloc_kind[0:LANES-1];
@@ -380,9 +383,38 @@ module mpf_chase (
       alloc_stale[l] = rst_n & s_alloc_valid[l] &
           (s_alloc_gen[l*`MPF_GEN_W+:`MPF_GEN_W] != ctx_gen);
       alloc_live[l] = rst_n & s_alloc_valid[l] & ~alloc_stale[l];
-      alloc_grant[l] = alloc_live[l] & (alloc_kind[l] == `MPF_ALLOC_GRANT);
       alloc_new[l] = alloc_live[l] & ((alloc_kind[l] == `MPF_ALLOC_RUNAHEAD) |
                                       (alloc_kind[l] == `MPF_ALLOC_HOP));
+    end
+  end
+
+  // An entry that timed out with its read still out stays unallocated until that read is
+  // answered. Reusing it earlier would let its generation wrap and give two reads in flight
+  // the same owner and owner_gen.
+  reg  [ENTRIES-1:0] drain_reg;
+  reg  [ENTRIES-1:0] drained;
+  reg  [ENTRIES-1:0] is_open;
+  wire [ EGEN_W-1:0] word_old_gen = egen_reg[s_word_owner] - {{(EGEN_W - 1) {1'b0}}, 1'b1};
+  wire [ EGEN_W-1:0] xnote_old_gen = egen_reg[s_xnote_owner] - {{(EGEN_W - 1) {1'b0}}, 1'b1};
+  wire [ EGEN_W-1:0] rnote_old_gen = egen_reg[s_rnote_owner] - {{(EGEN_W - 1) {1'b0}}, 1'b1};
+
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      drained[i] = (s_word_valid & (s_word_owner == i[IDX_W-1:0]) &
+                    (s_word_owner_gen == word_old_gen)) |
+          (s_xnote_valid & (s_xnote_owner == i[IDX_W-1:0]) &
+           (s_xnote_owner_gen == xnote_old_gen)) |
+          (s_rnote_valid & (s_rnote_owner == i[IDX_W-1:0]) &
+           (s_rnote_owner_gen == rnote_old_gen));
+      is_open[i] = is_free[i] & ~drain_reg[i];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n | ctx_switch) begin
+      drain_reg <= {ENTRIES{1'b0}};
+    end else begin
+      drain_reg <= (drain_reg & ~drained) | (expire & is_wait);
     end
   end
 
@@ -394,18 +426,18 @@ module mpf_chase (
     free_low  = {IDX_W{1'b0}};
     free_high = {IDX_W{1'b0}};
     for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (is_free[i]) begin
+      if (is_open[i]) begin
         free_low = i[IDX_W-1:0];
       end
     end
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (is_free[i]) begin
+      if (is_open[i]) begin
         free_high = i[IDX_W-1:0];
       end
     end
   end
 
-  wire any_free = |is_free;
+  wire any_free = |is_open;
   wire [LANES-1:0] alloc_take;
   wire [IDX_W-1:0] alloc_entry[0:LANES-1];
 
@@ -431,6 +463,29 @@ module mpf_chase (
           probe_late[l] = 1'b1;
         end
       end
+    end
+  end
+
+  // hops ahead of the producer, one released by each later op of the producer
+  reg [ENTRIES-1:0] hop_sent;
+  reg [1:0] hop_release[0:ENTRIES-1];
+  reg [`MPF_HOP_W:0] hops_sum;
+  reg [`MPF_HOP_W-1:0] hops_next[0:ENTRIES-1];
+
+  always @(*) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      hop_sent[i] = send_valid_reg & (send_entry_reg == i[IDX_W-1:0]) &
+          (hops_reg[i] != {`MPF_HOP_W{1'b1}});
+      hop_release[i] = 2'd0;
+      for (l = 0; l < LANES; l = l + 1) begin
+        hop_release[i] = hop_release[i] + {1'b0, s_probe_valid[l] & hop_reg[i] & ~is_free[i] &
+            (index_reg[i] == s_probe_index[l*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W]) &
+            (gen_reg[i] == s_probe_gen[l*`MPF_GEN_W+:`MPF_GEN_W])};
+      end
+      hops_sum = {1'b0, hops_reg[i]} + {{`MPF_HOP_W{1'b0}}, hop_sent[i]};
+      hops_next[i] = (hops_sum > {{(`MPF_HOP_W - 1) {1'b0}}, hop_release[i]}) ?
+          hops_sum[`MPF_HOP_W-1:0] - {{(`MPF_HOP_W - 2) {1'b0}}, hop_release[i]} :
+          {`MPF_HOP_W{1'b0}};
     end
   end
 
@@ -466,10 +521,8 @@ module mpf_chase (
       if (done_valid & (done_entry == i[IDX_W-1:0])) begin
         state_next[i] = ~done_continue ? ST_FREE : done_below_limit ? ST_ISSUE : ST_PARK;
       end
-      for (l = 0; l < LANES; l = l + 1) begin
-        if (alloc_grant[l] & is_park[i] & hop_reg[i] & (index_reg[i] == alloc_index[l])) begin
-          state_next[i] = ST_ISSUE;
-        end
+      if (unpark[i]) begin
+        state_next[i] = ST_ISSUE;
       end
       if (ctx_switch) begin
         state_next[i] = ST_FREE;
@@ -514,10 +567,8 @@ module mpf_chase (
       end
       if (send_valid_reg & (send_entry_reg == i[IDX_W-1:0])) begin
         leader_reg[i] <= leader_pick;
-        if (hops_reg[i] != {`MPF_HOP_W{1'b1}}) begin
-          hops_reg[i] <= hops_reg[i] + 1'b1;
-        end
       end
+      hops_reg[i] <= hops_next[i];
       if (done_valid & done_continue & (done_entry == i[IDX_W-1:0])) begin
         va_reg[i]    <= done_va;
         va_ok_reg[i] <= done_va_ok;
@@ -549,59 +600,40 @@ module mpf_chase (
       index_reg[s_rnote_owner] : index_reg[s_xnote_owner];
 
   reg [EVENTS-1:0] event_new;
-  reg [`MPF_LINK_IDX_W-1:0] event_new_index[0:EVENTS-1];
-  reg [EVENTS-1:0] event_valid_reg;
-  reg [`MPF_LINK_IDX_W-1:0] event_index_reg[0:EVENTS-1];
-  reg [EVENTS-1:0] event_out;
-  reg [EVENTS-1:0] event_lost;
-  reg [`MPF_CEVT_W-1:0] event_kind;
+  reg [EVENTS*`MPF_CEVT_W-1:0] event_new_kind;
+  reg [EVENTS*`MPF_LINK_IDX_W-1:0] event_new_index;
+  wire [2:0] lost_events;
 
   always @(*) begin
     event_new[EV_DUP] = dup_runahead;
-    event_new_index[EV_DUP] = dup_index;
+    event_new_kind[EV_DUP*`MPF_CEVT_W+:`MPF_CEVT_W] = `MPF_CEVT_DUP;
+    event_new_index[EV_DUP*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W] = dup_index;
     for (l = 0; l < LANES; l = l + 1) begin
       event_new[EV_LATE0+l] = probe_late[l];
-      event_new_index[EV_LATE0+l] = s_probe_index[l*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W];
+      event_new_kind[(EV_LATE0+l)*`MPF_CEVT_W+:`MPF_CEVT_W] = `MPF_CEVT_LATE;
+      event_new_index[(EV_LATE0+l)*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W] =
+          s_probe_index[l*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W];
     end
     event_new[EV_WORD] = word_runahead;
-    event_new_index[EV_WORD] = index_reg[s_word_owner];
-    event_out = {EVENTS{1'b0}};
-    for (i = EVENTS - 1; i >= 0; i = i - 1) begin
-      if (event_valid_reg[i]) begin
-        event_out = {EVENTS{1'b0}};
-        event_out[i] = 1'b1;
-      end
-    end
-    event_lost = event_new & event_valid_reg & ~event_out;
-    event_kind = event_out[EV_DUP] ? `MPF_CEVT_DUP : event_out[EV_WORD] ? `MPF_CEVT_WORD :
-        `MPF_CEVT_LATE;
+    event_new_kind[EV_WORD*`MPF_CEVT_W+:`MPF_CEVT_W] = `MPF_CEVT_WORD;
+    event_new_index[EV_WORD*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W] = index_reg[s_word_owner];
   end
 
-  reg cevt_valid_reg;
-  reg [`MPF_LINK_IDX_W-1:0] cevt_index_reg;
-  reg [`MPF_CEVT_W-1:0] cevt_kind_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n | ctx_switch) begin
-      event_valid_reg <= {EVENTS{1'b0}};
-      cevt_valid_reg  <= 1'b0;
-    end else begin
-      event_valid_reg <= (event_valid_reg & ~event_out) | event_new;
-      cevt_valid_reg  <= |event_out;
-    end
-  end
-
-  always @(posedge clk) begin
-    for (i = 0; i < EVENTS; i = i + 1) begin
-      if (event_new[i] & ~(event_valid_reg[i] & ~event_out[i])) begin
-        event_index_reg[i] <= event_new_index[i];
-      end
-      if (event_out[i]) begin
-        cevt_index_reg <= event_index_reg[i];
-      end
-    end
-    cevt_kind_reg <= event_kind;
-  end
+  mpf_chase_event #(
+      .LANES(EVENTS),
+      .DEPTH(EVENT_DEPTH)
+  ) u_event (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (ctx_switch),
+      .s_valid(event_new),
+      .s_kind (event_new_kind),
+      .s_index(event_new_index),
+      .m_valid(m_cevt_valid),
+      .m_index(m_cevt_index),
+      .m_kind (m_cevt_kind),
+      .lost   (lost_events)
+  );
 
   // hop state toward the link table
   reg [ENTRIES-1:0] hop_valid;
@@ -622,7 +654,6 @@ module mpf_chase (
   reg [2:0] timeout_out;
   reg [2:0] hop_reads;
   reg [2:0] runahead_allocs;
-  reg [2:0] lost_events;
   reg [`MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_next;
   reg [`MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_reg;
 
@@ -639,10 +670,6 @@ module mpf_chase (
     for (l = 0; l < LANES; l = l + 1) begin
       runahead_allocs = runahead_allocs +
           {2'b00, alloc_take[l] & (alloc_kind[l] == `MPF_ALLOC_RUNAHEAD)};
-    end
-    lost_events = 3'd0;
-    for (i = 0; i < EVENTS; i = i + 1) begin
-      lost_events = lost_events + {2'b00, event_lost[i]};
     end
     cnt_next = {(`MPF_NUM_CNT * `MPF_CNT_INC_W) {1'b0}};
     cnt_next[`MPF_CNT_DROP_STALE*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] =
@@ -669,9 +696,6 @@ module mpf_chase (
   assign m_hop_valid       = hop_valid & {ENTRIES{rst_n}};
   assign m_hop_parked      = hop_parked & {ENTRIES{rst_n}};
   assign m_hop_index       = hop_index;
-  assign m_cevt_valid      = rst_n & cevt_valid_reg;
-  assign m_cevt_index      = cevt_index_reg;
-  assign m_cevt_kind       = cevt_kind_reg;
   assign m_vread_valid     = rst_n & vread_valid_reg;
   assign m_vread_va        = vread_va_reg;
   assign m_vread_va_ok     = vread_va_ok_reg;

@@ -19,6 +19,7 @@ rtl/mpf_link_bank.v
 rtl/mpf_link.v
 rtl/mpf_chase_pick.v
 rtl/mpf_chase_engine.v
+rtl/mpf_chase_event.v
 rtl/mpf_chase.v
 rtl/mpf_xlat_queue.v
 rtl/mpf_xlat_utlb.v

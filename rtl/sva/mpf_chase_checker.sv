@@ -14,7 +14,13 @@ module mpf_chase_checker (
     input logic [`MPF_CHASE_GEN_W-1:0] m_lread_owner_gen,
     input logic                        s_word_valid,
     input logic [`MPF_CHASE_IDX_W-1:0] s_word_owner,
-    input logic [`MPF_CHASE_GEN_W-1:0] s_word_owner_gen
+    input logic [`MPF_CHASE_GEN_W-1:0] s_word_owner_gen,
+    input logic                        s_xnote_valid,
+    input logic [`MPF_CHASE_IDX_W-1:0] s_xnote_owner,
+    input logic [`MPF_CHASE_GEN_W-1:0] s_xnote_owner_gen,
+    input logic                        s_rnote_valid,
+    input logic [`MPF_CHASE_IDX_W-1:0] s_rnote_owner,
+    input logic [`MPF_CHASE_GEN_W-1:0] s_rnote_owner_gen
 );
 
   localparam logic [3:0] ST_FREE = 4'd0;
@@ -69,6 +75,33 @@ module mpf_chase_checker (
       s_word_owner
   )] != ST_READY);
 
+  // a read leaves only under an owner and owner_gen that no unanswered read carries;
+  // reads of an old context are never answered after the switch
+  logic [`MPF_CHASE_ENTRIES-1:0][(1<<`MPF_CHASE_GEN_W)-1:0] in_flight;
+  logic lread_fire;
+
+  assign lread_fire = m_lread_valid && m_lread_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctx_switch) begin
+      in_flight <= '0;
+    end else begin
+      if (s_word_valid) in_flight[s_word_owner][s_word_owner_gen] <= 1'b0;
+      if (s_xnote_valid) in_flight[s_xnote_owner][s_xnote_owner_gen] <= 1'b0;
+      if (s_rnote_valid) in_flight[s_rnote_owner][s_rnote_owner_gen] <= 1'b0;
+      if (m_vread_valid) in_flight[m_vread_owner][m_vread_owner_gen] <= 1'b1;
+      if (lread_fire) in_flight[m_lread_owner][m_lread_owner_gen] <= 1'b1;
+    end
+  end
+
+  a_vread_id_unique :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_vread_valid && !ctx_switch |-> !in_flight[m_vread_owner][m_vread_owner_gen]);
+
+  a_lread_id_unique :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lread_fire && !ctx_switch |-> !in_flight[m_lread_owner][m_lread_owner_gen]);
+
 endmodule
 
 bind mpf_chase mpf_chase_checker u_mpf_chase_checker (
@@ -85,5 +118,11 @@ bind mpf_chase mpf_chase_checker u_mpf_chase_checker (
     .m_lread_owner_gen(m_lread_owner_gen),
     .s_word_valid     (s_word_valid),
     .s_word_owner     (s_word_owner),
-    .s_word_owner_gen (s_word_owner_gen)
+    .s_word_owner_gen (s_word_owner_gen),
+    .s_xnote_valid    (s_xnote_valid),
+    .s_xnote_owner    (s_xnote_owner),
+    .s_xnote_owner_gen(s_xnote_owner_gen),
+    .s_rnote_valid    (s_rnote_valid),
+    .s_rnote_owner    (s_rnote_owner),
+    .s_rnote_owner_gen(s_rnote_owner_gen)
 );

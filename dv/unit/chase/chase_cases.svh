@@ -87,6 +87,24 @@ task automatic grant(input logic [8:0] index);
   idle(1);
 endtask
 
+// a later op of the producer, on the probe lane of its bank
+task automatic probe(input logic [8:0] index, input logic [3:0] gen);
+  probe_valid[index[0]] = 1'b1;
+  probe_index[index[0]] = index;
+  probe_line[index[0]]  = '0;
+  probe_gen[index[0]]   = gen;
+  idle(1);
+endtask
+
+task automatic wait_reads(input int count, input int limit_cycles);
+  int n = 0;
+  while (read_log.size() < count && n < limit_cycles) begin
+    @(posedge clk);
+    n++;
+  end
+  #2;
+endtask
+
 task automatic case_list_walk();
   slots_t slots = list_slots(48'h10_0000);
   expect_t e;
@@ -109,23 +127,60 @@ task automatic case_list_walk();
   check(cnt[`MPF_CNT_HOPS] == 8, $sformatf("list: HOPS counts 8 (got %0d)", cnt[`MPF_CNT_HOPS]));
   reads_at_limit = read_log.size();
 
-  // each grant releases exactly one hop
+  // each later op (probe, then its grant) releases exactly one hop
   e = ref_hop_chain(node_addr(1), 3'd3, slots, index, 8, 3);
   for (int g = 0; g < 3; g++) begin
+    probe(index, ctx_gen);
     grant(index);
     idle(2);
     wait_parked(index, 200);
   end
   idle(20);
-  check(read_log.size() == reads_at_limit + 3, "list: one read per grant");
-  check(same_reads(read_log, e.reads), "list: reads after grants");
-  check(same_cands(cand_log, e.cands), "list: candidates after grants");
-  check(live_hops(index, 1) == 1, "list: parked again after grants");
+  check(read_log.size() == reads_at_limit + 3, $sformatf(
+        "list: one read per producer op (got %0d)", read_log.size() - reads_at_limit));
+  check(same_reads(read_log, e.reads), "list: reads after producer ops");
+  check(same_cands(cand_log, e.cands), "list: candidates after producer ops");
+  check(live_hops(index, 1) == 1, "list: parked again after producer ops");
 
-  // a parked chase with no grant times out
-  idle(300);
+  // ops of another index or generation release nothing
+  probe(index ^ 9'h002, ctx_gen);
+  probe(index, ctx_gen + 4'd1);
+  idle(100);
+  check(read_log.size() == reads_at_limit + 3, "list: foreign probes release no hop");
+
+  // a parked chase with no producer op times out
+  idle(200);
   check(live_hops(index, 0) == 0, "list: parked entry freed after CHASE_TIMEOUT");
   check(cnt[`MPF_CNT_DROP_TIMEOUT] == 1, "list: DROP_TIMEOUT counts the parked entry");
+endtask
+
+task automatic case_list_lead();
+  slots_t slots = list_slots(48'h10_0000);
+  expect_t e;
+  logic [8:0] index = 9'h0c4;
+  start(8);
+  for (int i = 0; i < 100; i++) begin
+    mem[node_addr(i)]   = (i < 99) ? node_addr(i + 1) : 64'd0;
+    mem[node_addr(i)+8] = 64'(i);
+  end
+
+  // two producer ops while the chase walks its first hops are not lost
+  e = ref_hop_chain(node_addr(1), 3'd3, slots, index, 8, 2);
+  allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, node_addr(1), 3'd3, slots);
+  idle(1);
+  wait_reads(2, 200);
+  check(live_hops(index, 1) == 0, "lead: still walking at the first producer op");
+  probe(index, ctx_gen);
+  wait_reads(4, 200);
+  check(live_hops(index, 1) == 0, "lead: still walking at the second producer op");
+  probe(index, ctx_gen);
+  wait_parked(index, 1000);
+  idle(100);
+  check(read_log.size() == 10, $sformatf(
+        "lead: eight hops ahead after two producer ops (got %0d reads)", read_log.size()));
+  check(same_reads(read_log, e.reads), "lead: value reads");
+  check(same_cands(cand_log, e.cands), "lead: consumer candidates");
+  check(live_hops(index, 1) == 1, "lead: parked at the hop limit");
 endtask
 
 task automatic case_cyclic_list();
@@ -549,9 +604,88 @@ task automatic case_random_runahead();
   check(cand_log.size() > count / 2, "random: most entries got a word");
 endtask
 
+task automatic case_event_burst();
+  slots_t slots;
+  logic [63:0] held = 64'h0000_6000_0000;
+  int missing = 0;
+  start(8);
+  slots.valid = 4'b0001;
+  slots.self_link = 4'b0000;
+  slots.alpha = '0;
+  slots.beta = '0;
+  slots.beta[0] = 48'h7000_0000;
+  l2_hold_line = held[55:6];
+  l2_hold_cycles = 200;
+
+  // two producers wait on one held line, sixteen more get their words meanwhile
+  allocate(0, `MPF_ALLOC_RUNAHEAD, 9'h040, ctx_gen, held, 3'd3, slots);
+  allocate(1, `MPF_ALLOC_RUNAHEAD, 9'h041, ctx_gen, held + 8, 3'd3, slots);
+  idle(1);
+  for (int c = 0; c < 140; c++) begin
+    if (c < 32 && c % 2 == 0) begin
+      allocate(c % 4 / 2, `MPF_ALLOC_RUNAHEAD, 9'h080 + 9'(c / 2), ctx_gen,
+               64'h0000_6100_0000 + 64'(c) * 32, 3'd3, slots);
+    end
+
+    // both held producers retire every cycle, each op late
+    probe_valid = 2'b11;
+    probe_index[0] = 9'h040;
+    probe_line[0] = held[63:6];
+    probe_gen[0] = ctx_gen;
+    probe_index[1] = 9'h041;
+    probe_line[1] = held[63:6];
+    probe_gen[1] = ctx_gen;
+    idle(1);
+  end
+  idle(200);
+  for (int k = 0; k < 16; k++) begin
+    if (count_events(`MPF_CEVT_WORD, 9'h080 + 9'(k)) != 1) missing++;
+  end
+  check(missing == 0, $sformatf("events: one CEVT_WORD per producer (%0d wrong)", missing));
+  check(count_events(`MPF_CEVT_LATE, 9'h040) >= 1 && count_events(`MPF_CEVT_LATE, 9'h041) >= 1,
+        "events: CEVT_LATE for both held producers");
+  check(count_events(`MPF_CEVT_WORD, 9'h040) == 1 && count_events(`MPF_CEVT_WORD, 9'h041) == 1,
+        "events: CEVT_WORD for both held producers");
+  check(cnt[`MPF_CNT_DROP_CHASE_EVT] == 0, $sformatf(
+        "events: no event lost (DROP_CHASE_EVT %0d)", cnt[`MPF_CNT_DROP_CHASE_EVT]));
+  check(cnt[`MPF_CNT_DROP_TIMEOUT] == 0, "events: no timeout");
+endtask
+
+task automatic case_timeout_reuse();
+  slots_t slots;
+  logic [63:0] z = 64'h0000_4000_0040;
+  start(8);
+  mem[z] = 64'h0000_0000_0000_1000;
+  slots.valid = 4'b0001;
+  slots.self_link = 4'b0000;
+  slots.alpha = '0;
+  slots.beta = '0;
+  l2_hold_line = z[55:6];
+  l2_hold_cycles = 600;
+  allocate(0, `MPF_ALLOC_RUNAHEAD, 9'h030, ctx_gen, z, 3'd3, slots);
+  idle(1);
+  idle(280);
+  check(cnt[`MPF_CNT_DROP_TIMEOUT] == 1, "timeout reuse: entry freed after CHASE_TIMEOUT");
+
+  // short-lived entries on the null page while the abandoned read is still out; the
+  // checker fails if one of them reuses its owner and owner_gen
+  for (int k = 0; k < 12; k++) begin
+    allocate(0, `MPF_ALLOC_RUNAHEAD, 9'h031, ctx_gen, 64'h0000_0000_0000_0100, 3'd3, slots);
+    idle(1);
+    idle(12);
+  end
+  check(count_notes(`MPF_NOTE_NULL) == 12, "timeout reuse: every null read gets its notice");
+  idle(400);
+  check(words_seen == 1, "timeout reuse: abandoned read answered once");
+  check(cand_log.size() == 0, "timeout reuse: late word discarded");
+  check(cnt[`MPF_CNT_DROP_TIMEOUT] == 1, "timeout reuse: one timeout");
+endtask
+
 task automatic run_cases();
   $display("case list_walk");
   case_list_walk();
+  $display("case list_lead");
+  case_list_lead();
   $display("case cyclic_list");
   case_cyclic_list();
   $display("case null_list");
@@ -560,6 +694,10 @@ task automatic run_cases();
   case_runahead_late();
   $display("case timeout");
   case_timeout();
+  $display("case timeout_reuse");
+  case_timeout_reuse();
+  $display("case event_burst");
+  case_event_burst();
   $display("case context_switch");
   case_context_switch();
   $display("case error_backpressure");

@@ -66,7 +66,7 @@ endfunction
 // a hop chase through the memory image with the request unit's filter and value buffer
 function automatic expect_t ref_hop_chain(input logic [63:0] va0, input logic [2:0] funct3,
                                           input slots_t slots, input logic [8:0] index,
-                                          input int limit, input int grants);
+                                          input int limit, input int releases);
   expect_t e;
   logic [49:0] filter[$];
   logic [49:0] vbuf[$];
@@ -115,11 +115,11 @@ function automatic expect_t ref_hop_chain(input logic [63:0] va0, input logic [2
       if (!has_next) begin
         done = 1;
       end else if (hops >= limit) begin
-        if (grants == 0) begin
+        if (releases == 0) begin
           e.parked = 1;
           done = 1;
         end else begin
-          grants--;
+          releases--;
         end
       end
     end
