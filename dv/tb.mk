@@ -19,6 +19,9 @@ TOP_SYNTHETIC := trace_rand_values trace_null_lists trace_cyclic_lists trace_non
 	trace_index_wrap trace_supervisor
 TOP_TESTS := $(TOP_DIRECTED) $(TOP_KERNELS) $(TOP_SYNTHETIC)
 
+# failing tests listed in doc/known_issues.rst, run and reported but kept out of the verdict
+TOP_KNOWN_FAIL :=
+
 TB_VFLAGS := --binary --timing --assert -j $(NPROC) --x-initial unique --x-assign unique \
 	--timescale 1ns/1ps --output-split 8000 --output-split-cfuncs 1000 -Wno-fatal -Wno-lint -Wno-style --top-module tb_top -Mdir $(TB_DIR) -o Vtb_top \
 	-Irtl -Idv/tb -CFLAGS "-I$(abspath dv/model)"
@@ -53,5 +56,9 @@ test-top: $(TB_BIN)
 	@cat $(TB_DIR)/summary.txt
 	@grep -h '^MEASURE' $(TOP_TESTS:%=$(TB_DIR)/%.log) 2>/dev/null || true
 	@pass=$$(grep -c '^PASS ' $(TB_DIR)/summary.txt); \
-		fail=$$(( $(words $(TOP_TESTS)) - pass )); \
+		known=0; for name in $(TOP_KNOWN_FAIL); do \
+			grep -qx "PASS $$name" $(TB_DIR)/summary.txt || { echo "XFAIL $$name (doc/known_issues.rst)"; known=$$((known + 1)); }; \
+		done; \
+		fail=$$(( $(words $(TOP_TESTS)) - pass - known )); \
+		echo "known failures kept out of the verdict: $$known"; \
 		echo "$$pass passed, $$fail failed"; test $$fail -eq 0

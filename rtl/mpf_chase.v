@@ -127,8 +127,6 @@ module mpf_chase (
 
   reg [STATE_W-1:0] state_next[0:ENTRIES-1];
 
-  integer i;
-  integer l;
 
   // state decode
   reg [ENTRIES-1:0] is_free;
@@ -138,7 +136,9 @@ module mpf_chase (
   reg [ENTRIES-1:0] is_pending;
   reg [ENTRIES-1:0] expire;
 
-  always @(*) begin
+  always @(*) begin : p_is_free
+    integer i;
+
     for (i = 0; i < ENTRIES; i = i + 1) begin
       is_free[i] = state_reg[i] == ST_FREE;
       is_wait[i] = state_reg[i] == ST_WAIT;
@@ -160,7 +160,9 @@ module mpf_chase (
   reg [ENTRIES-1:0] answered;
   reg [ENTRIES-1:0] unpark;
 
-  always @(*) begin
+  always @(*) begin : p_answered
+    integer i;
+
     for (i = 0; i < ENTRIES; i = i + 1) begin
       answered[i] = (word_take & (s_word_owner == i[IDX_W-1:0])) |
           (xnote_take & (s_xnote_owner == i[IDX_W-1:0])) |
@@ -175,7 +177,9 @@ module mpf_chase (
   reg [ENTRIES-1:0] local_request;
   reg [ENTRIES-1:0] ready_request;
 
-  always @(*) begin
+  always @(*) begin : p_issue_request
+    integer i;
+
     for (i = 0; i < ENTRIES; i = i + 1) begin
       issue_request[i] = (state_reg[i] == ST_ISSUE) & ~expire[i];
       local_request[i] = (state_reg[i] == ST_LOCAL) & ~expire[i];
@@ -204,7 +208,9 @@ module mpf_chase (
   reg [IDX_W-1:0] leader_pick;
 
   // coalesce with a live read of the same line
-  always @(*) begin
+  always @(*) begin : p_leader_pick
+    integer i;
+
     leader_pick = {IDX_W{1'b0}};
     for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
       leader_match[i] = is_wait[i] & va_ok_reg[i] & send_va_ok &
@@ -376,7 +382,9 @@ module mpf_chase (
   reg [`MPF_LINK_IDX_W-1:0] alloc_index[0:LANES-1];
   reg [`MPF_ALLOC_KIND_W-1:0] alloc_kind[0:LANES-1];
 
-  always @(*) begin
+  always @(*) begin : p_alloc_kind
+    integer l;
+
     for (l = 0; l < LANES; l = l + 1) begin
       alloc_kind[l] = s_alloc_kind[l*`MPF_ALLOC_KIND_W+:`MPF_ALLOC_KIND_W];
       alloc_index[l] = s_alloc_index[l*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W];
@@ -398,7 +406,9 @@ module mpf_chase (
   wire [ EGEN_W-1:0] xnote_old_gen = egen_reg[s_xnote_owner] - {{(EGEN_W - 1) {1'b0}}, 1'b1};
   wire [ EGEN_W-1:0] rnote_old_gen = egen_reg[s_rnote_owner] - {{(EGEN_W - 1) {1'b0}}, 1'b1};
 
-  always @(*) begin
+  always @(*) begin : p_drained
+    integer i;
+
     for (i = 0; i < ENTRIES; i = i + 1) begin
       drained[i] = (s_word_valid & (s_word_owner == i[IDX_W-1:0]) &
                     (s_word_owner_gen == word_old_gen)) |
@@ -422,7 +432,9 @@ module mpf_chase (
   reg [IDX_W-1:0] free_low;
   reg [IDX_W-1:0] free_high;
 
-  always @(*) begin
+  always @(*) begin : p_free_low
+    integer i;
+
     free_low  = {IDX_W{1'b0}};
     free_high = {IDX_W{1'b0}};
     for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
@@ -451,7 +463,10 @@ module mpf_chase (
   // late check
   reg  [LANES-1:0] probe_late;
 
-  always @(*) begin
+  always @(*) begin : p_probe_late
+    integer i;
+    integer l;
+
     for (l = 0; l < LANES; l = l + 1) begin
       probe_late[l] = 1'b0;
       for (i = 0; i < ENTRIES; i = i + 1) begin
@@ -472,7 +487,10 @@ module mpf_chase (
   reg [`MPF_HOP_W:0] hops_sum;
   reg [`MPF_HOP_W-1:0] hops_next[0:ENTRIES-1];
 
-  always @(*) begin
+  always @(*) begin : p_hop_sent
+    integer i;
+    integer l;
+
     for (i = 0; i < ENTRIES; i = i + 1) begin
       hop_sent[i] = send_valid_reg & (send_entry_reg == i[IDX_W-1:0]) &
           (hops_reg[i] != {`MPF_HOP_W{1'b1}});
@@ -490,7 +508,10 @@ module mpf_chase (
   end
 
   // entry state
-  always @(*) begin
+  always @(*) begin : p_state_2
+    integer i;
+    integer l;
+
     for (i = 0; i < ENTRIES; i = i + 1) begin
       state_next[i] = state_reg[i];
       if (expire[i]) begin
@@ -537,7 +558,9 @@ module mpf_chase (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_state
+    integer i;
+
     if (!rst_n) begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
         state_reg[i] <= ST_FREE;
@@ -560,7 +583,10 @@ module mpf_chase (
   end
 
   // entry fields
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_word
+    integer i;
+    integer l;
+
     for (i = 0; i < ENTRIES; i = i + 1) begin
       if (word_take & (s_word_owner == i[IDX_W-1:0])) begin
         word_reg[i] <= s_word_data;
@@ -604,7 +630,9 @@ module mpf_chase (
   reg [EVENTS*`MPF_LINK_IDX_W-1:0] event_new_index;
   wire [2:0] lost_events;
 
-  always @(*) begin
+  always @(*) begin : p_event_new
+    integer l;
+
     event_new[EV_DUP] = dup_runahead;
     event_new_kind[EV_DUP*`MPF_CEVT_W+:`MPF_CEVT_W] = `MPF_CEVT_DUP;
     event_new_index[EV_DUP*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W] = dup_index;
@@ -640,7 +668,9 @@ module mpf_chase (
   reg [ENTRIES-1:0] hop_parked;
   reg [ENTRIES*`MPF_LINK_IDX_W-1:0] hop_index;
 
-  always @(*) begin
+  always @(*) begin : p_hop_valid
+    integer i;
+
     for (i = 0; i < ENTRIES; i = i + 1) begin
       hop_valid[i] = hop_reg[i] & ~is_free[i];
       hop_parked[i] = hop_reg[i] & is_park[i];
@@ -659,7 +689,10 @@ module mpf_chase (
 
   // Several entries can time out in one cycle, so the count is drained
   // through a backlog at up to seven per cycle.
-  always @(*) begin
+  always @(*) begin : p_timeout_total
+    integer i;
+    integer l;
+
     timeout_total = timeout_backlog_reg;
     for (i = 0; i < ENTRIES; i = i + 1) begin
       timeout_total = timeout_total + {5'd0, expire[i] & ~ctx_switch};

@@ -43,48 +43,46 @@ module mpf_chase_engine (
   localparam [1:0] HOLD_CYCLES = 2'd2;
 
   // value stage
-  reg                              value_valid_reg;
-  reg     [  `MPF_CHASE_IDX_W-1:0] value_entry_reg;
-  reg     [         `MPF_XLEN-1:0] value_reg;
-  reg                              value_hop_reg;
-  reg     [   `MPF_LINK_IDX_W-1:0] value_index_reg;
-  reg     [        `MPF_GEN_W-1:0] value_gen_reg;
-  reg     [             SLOTS-1:0] value_slot_valid_reg;
-  reg     [             SLOTS-1:0] value_slot_self_reg;
-  reg     [SLOTS*`MPF_ALPHA_W-1:0] value_slot_alpha_reg;
-  reg     [ SLOTS*`MPF_BETA_W-1:0] value_slot_beta_reg;
+  reg                           value_valid_reg;
+  reg  [  `MPF_CHASE_IDX_W-1:0] value_entry_reg;
+  reg  [         `MPF_XLEN-1:0] value_reg;
+  reg                           value_hop_reg;
+  reg  [   `MPF_LINK_IDX_W-1:0] value_index_reg;
+  reg  [        `MPF_GEN_W-1:0] value_gen_reg;
+  reg  [             SLOTS-1:0] value_slot_valid_reg;
+  reg  [             SLOTS-1:0] value_slot_self_reg;
+  reg  [SLOTS*`MPF_ALPHA_W-1:0] value_slot_alpha_reg;
+  reg  [ SLOTS*`MPF_BETA_W-1:0] value_slot_beta_reg;
 
   // sum stage
-  reg                              sum_valid_reg;
-  reg     [  `MPF_CHASE_IDX_W-1:0] sum_entry_reg;
-  reg                              sum_hop_reg;
-  reg     [   `MPF_LINK_IDX_W-1:0] sum_index_reg;
-  reg     [        `MPF_GEN_W-1:0] sum_gen_reg;
-  reg     [             SLOTS-1:0] sum_slot_valid_reg;
-  reg     [             SLOTS-1:0] sum_slot_self_reg;
-  reg     [         `MPF_VA_W-1:0] sum_va_reg                             [0:SLOTS-1];
-  reg     [             SLOTS-1:0] sum_ok_reg;
+  reg                           sum_valid_reg;
+  reg  [  `MPF_CHASE_IDX_W-1:0] sum_entry_reg;
+  reg                           sum_hop_reg;
+  reg  [   `MPF_LINK_IDX_W-1:0] sum_index_reg;
+  reg  [        `MPF_GEN_W-1:0] sum_gen_reg;
+  reg  [             SLOTS-1:0] sum_slot_valid_reg;
+  reg  [             SLOTS-1:0] sum_slot_self_reg;
+  reg  [         `MPF_VA_W-1:0] sum_va_reg                             [0:SLOTS-1];
+  reg  [             SLOTS-1:0] sum_ok_reg;
 
   // emit stage
-  reg     [             SLOTS-1:0] emit_mask_reg;
-  reg     [                   1:0] emit_hold_reg;
-  reg     [         `MPF_VA_W-1:0] emit_va_reg                            [0:SLOTS-1];
-  reg     [             SLOTS-1:0] emit_ok_reg;
-  reg     [   `MPF_LINK_IDX_W-1:0] emit_index_reg;
-  reg     [        `MPF_GEN_W-1:0] emit_gen_reg;
+  reg  [             SLOTS-1:0] emit_mask_reg;
+  reg  [                   1:0] emit_hold_reg;
+  reg  [         `MPF_VA_W-1:0] emit_va_reg                            [0:SLOTS-1];
+  reg  [             SLOTS-1:0] emit_ok_reg;
+  reg  [   `MPF_LINK_IDX_W-1:0] emit_index_reg;
+  reg  [        `MPF_GEN_W-1:0] emit_gen_reg;
 
-  reg                              cand_valid_reg;
-  reg     [         `MPF_VA_W-1:0] cand_va_reg;
-  reg                              cand_va_ok_reg;
-  reg     [      `MPF_PF_ID_W-1:0] cand_pf_id_reg;
-  reg     [        `MPF_GEN_W-1:0] cand_gen_reg;
+  reg                           cand_valid_reg;
+  reg  [         `MPF_VA_W-1:0] cand_va_reg;
+  reg                           cand_va_ok_reg;
+  reg  [      `MPF_PF_ID_W-1:0] cand_pf_id_reg;
+  reg  [        `MPF_GEN_W-1:0] cand_gen_reg;
 
-  integer                          k;
-  integer                          j;
 
   // size and sign
-  wire    [       `MPF_WORD_W-1:0] shifted = s_word >> {s_offset, 3'b000};
-  reg     [         `MPF_XLEN-1:0] value;
+  wire [       `MPF_WORD_W-1:0] shifted = s_word >> {s_offset, 3'b000};
+  reg  [         `MPF_XLEN-1:0] value;
 
   always @(*) begin
     case (s_funct3)
@@ -103,7 +101,9 @@ module mpf_chase_engine (
   reg [SUM_W-1:0] scaled;
   reg [SLOTS-1:0] sum_fits;
 
-  always @(*) begin
+  always @(*) begin : p_scaled
+    integer k;
+
     for (k = 0; k < SLOTS; k = k + 1) begin
       scaled = {{4{value_reg[`MPF_XLEN-1]}}, value_reg} <<
           value_slot_alpha_reg[k*`MPF_ALPHA_W+:`MPF_ALPHA_W];
@@ -130,7 +130,10 @@ module mpf_chase_engine (
     end
   endfunction
 
-  always @(*) begin
+  always @(*) begin : p_has
+    integer k;
+    integer j;
+
     has_next  = 1'b0;
     next_slot = {`MPF_LINK_SLOT_W{1'b0}};
     for (k = SLOTS - 1; k >= 0; k = k - 1) begin
@@ -164,7 +167,9 @@ module mpf_chase_engine (
   reg [SLOTS-1:0] emit_bit;
   reg [`MPF_LINK_SLOT_W-1:0] emit_slot;
 
-  always @(*) begin
+  always @(*) begin : p_emit_bit
+    integer k;
+
     emit_bit  = {SLOTS{1'b0}};
     emit_slot = {`MPF_LINK_SLOT_W{1'b0}};
     if (emit_hold_reg == 2'd0) begin
@@ -216,7 +221,9 @@ module mpf_chase_engine (
   end
 
   // pipeline data
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_value_entry
+    integer k;
+
     if (s_valid & value_ready) begin
       value_entry_reg      <= s_entry;
       value_reg            <= value;

@@ -42,10 +42,6 @@ module mpf_chase_event #(
   reg [KW-1:0] arrive_kind_reg[0:LANES-1];
   reg [IW-1:0] arrive_index_reg[0:LANES-1];
 
-  integer a;
-  integer b;
-  integer j;
-
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       arrive_valid_reg <= {LANES{1'b0}};
@@ -54,7 +50,9 @@ module mpf_chase_event #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_arrive_kind
+    integer a;
+
     for (a = 0; a < LANES; a = a + 1) begin
       arrive_kind_reg[a]  <= s_kind[a*KW+:KW];
       arrive_index_reg[a] <= s_index[a*IW+:IW];
@@ -77,7 +75,11 @@ module mpf_chase_event #(
 
   wire pop = count_reg != {COUNT_W{1'b0}};
 
-  always @(*) begin
+  always @(*) begin : p_taken
+    integer a;
+    integer b;
+    integer j;
+
     taken = {(COUNT_W + 1) {1'b0}};
     lost_count = 3'd0;
     for (a = 0; a < LANES; a = a + 1) begin
@@ -113,7 +115,10 @@ module mpf_chase_event #(
   reg [IW-1:0] index_next[0:DEPTH-1];
   wire [COUNT_W:0] base = {1'b0, count_reg} - {{COUNT_W{1'b0}}, pop};
 
-  always @(*) begin
+  always @(*) begin : p_kind_2
+    integer a;
+    integer j;
+
     for (j = 0; j < DEPTH; j = j + 1) begin
       kind_next[j]  = kind_reg[j];
       index_next[j] = index_reg[j];
@@ -133,7 +138,9 @@ module mpf_chase_event #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_kind
+    integer j;
+
     for (j = 0; j < DEPTH; j = j + 1) begin
       kind_reg[j]  <= kind_next[j];
       index_reg[j] <= index_next[j];

@@ -10,14 +10,15 @@ module mpf_chase_pick (
     output reg  [  `MPF_CHASE_IDX_W-1:0] pick
 );
 
-  reg [`MPF_CHASE_IDX_W-1:0] start_reg;
+  reg [  `MPF_CHASE_IDX_W-1:0] start_reg;
   reg [`MPF_CHASE_ENTRIES-1:0] upper;
-  reg [`MPF_CHASE_IDX_W-1:0] upper_pick;
-  reg [`MPF_CHASE_IDX_W-1:0] any_pick;
-  integer k;
+  reg [  `MPF_CHASE_IDX_W-1:0] upper_pick;
+  reg [  `MPF_CHASE_IDX_W-1:0] any_pick;
 
   // round robin from the entry after the last one taken
-  always @(*) begin
+  always @(*) begin : p_upper_pick
+    integer k;
+
     upper_pick = {`MPF_CHASE_IDX_W{1'b0}};
     any_pick   = {`MPF_CHASE_IDX_W{1'b0}};
     for (k = 0; k < `MPF_CHASE_ENTRIES; k = k + 1) begin

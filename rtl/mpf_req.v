@@ -135,9 +135,6 @@ module mpf_req (
   reg [`MPF_PF_ID_W-1:0] issue_pf_id_reg;
   reg [`MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_reg;
 
-  integer i;
-  integer o;
-  integer w;
 
   // request entry
   wire xreq_fire = s_xreq_valid & s_xreq_ready;
@@ -152,7 +149,9 @@ module mpf_req (
   reg [ORTS-1:0] xreq_ort_match;
   reg [ORTS-1:0] lread_ort_match;
 
-  always @(*) begin
+  always @(*) begin : p_xreq_vbuf_match
+    integer i;
+
     for (i = 0; i < VBUFS; i = i + 1) begin
       xreq_vbuf_match[i]  = vbuf_valid_reg[i] & (vbuf_pa_line_reg[i] == s_xreq_pa_line);
       lread_vbuf_match[i] = vbuf_valid_reg[i] & (vbuf_va_line_reg[i] == s_lread_line);
@@ -218,7 +217,9 @@ module mpf_req (
   reg [ORTS-1:0] ort_issued_now;
   reg [ORTS-1:0] ort_withdrawn;
 
-  always @(*) begin
+  always @(*) begin : p_ort_issued_now
+    integer i;
+
     for (i = 0; i < ORTS; i = i + 1) begin
       ort_issued_now[i] = head_read_fire & (queue_tag_reg[0] == i[ORT_W-1:0]);
       ort_withdrawn[i]  = withdraw & ort_valid_reg[i] & ~ort_issued_reg[i] & ~ort_issued_now[i];
@@ -242,7 +243,10 @@ module mpf_req (
   reg vbuf_victim_found;
   reg [VBUF_W-1:0] vbuf_try;
 
-  always @(*) begin
+  always @(*) begin : p_vbuf_pinned
+    integer i;
+    integer w;
+
     vbuf_pinned = {VBUFS{1'b0}};
     for (w = 0; w < OWNERS; w = w + 1) begin
       if (wait_state_reg[w] == WAIT_WORD) begin
@@ -274,7 +278,9 @@ module mpf_req (
   reg [OWNERS-1:0] word_pending;
   reg [OWNERS-1:0] note_pending;
 
-  always @(*) begin
+  always @(*) begin : p_word_pending
+    integer w;
+
     for (w = 0; w < OWNERS; w = w + 1) begin
       word_pending[w] = wait_state_reg[w] == WAIT_WORD;
       note_pending[w] = wait_state_reg[w] == WAIT_NOTE;
@@ -294,7 +300,9 @@ module mpf_req (
   wire [2:0] word_index = wait_word_reg[word_pick];
 
   // read table
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_ort_valid
+    integer o;
+
     if (!rst_n) begin
       ort_valid_reg  <= {ORTS{1'b0}};
       ort_stale_reg  <= {ORTS{1'b0}};
@@ -348,7 +356,9 @@ module mpf_req (
   end
 
   // waiters
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_wait_state
+    integer w;
+
     if (!rst_n) begin
       for (w = 0; w < OWNERS; w = w + 1) begin
         wait_state_reg[w] <= WAIT_IDLE;

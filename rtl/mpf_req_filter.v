@@ -13,13 +13,14 @@ module mpf_req_filter (
 
   localparam integer PTR_W = 6;
 
-  reg     [`MPF_FILTER_ENTRIES-1:0] valid_reg;
-  reg     [     `MPF_PA_LINE_W-1:0] line_reg  [0:`MPF_FILTER_ENTRIES-1];
-  reg     [              PTR_W-1:0] ptr_reg;
-  reg     [`MPF_FILTER_ENTRIES-1:0] match;
-  integer                           i;
+  reg [`MPF_FILTER_ENTRIES-1:0] valid_reg;
+  reg [     `MPF_PA_LINE_W-1:0] line_reg  [0:`MPF_FILTER_ENTRIES-1];
+  reg [              PTR_W-1:0] ptr_reg;
+  reg [`MPF_FILTER_ENTRIES-1:0] match;
 
-  always @(*) begin
+  always @(*) begin : p_match
+    integer i;
+
     for (i = 0; i < `MPF_FILTER_ENTRIES; i = i + 1) begin
       match[i] = valid_reg[i] & (line_reg[i] == lookup_line);
     end

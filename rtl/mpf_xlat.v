@@ -305,7 +305,6 @@ module mpf_xlat (
   wire [1:0] port_unused = {s_vread_funct3[2], m_tlb_rsp_x};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  integer c;
   genvar g;
 
   // translation generation
@@ -724,7 +723,9 @@ module mpf_xlat (
   end
 
   // event counts
-  always @* begin
+  always @* begin : p_cnt
+    integer c;
+
     for (c = 0; c < `MPF_NUM_CNT; c = c + 1) begin
       cnt[c] = {`MPF_CNT_INC_W{1'b0}};
     end

@@ -64,61 +64,59 @@ module mpf_xlat_missq #(
   localparam [1:0] MISS_DONE = 2'd2;
 
   // entries, oldest at 0
-  reg     [              2:0] count_reg;
-  reg     [        DEPTH-1:0] dead_reg;
-  reg     [              1:0] state_reg     [0:DEPTH-1];
-  reg     [`MPF_TLB_ID_W-1:0] walk_reg      [0:DEPTH-1];
-  reg     [        WALKS-1:0] block_reg     [0:DEPTH-1];
-  reg     [   `MPF_VPN_W-1:0] vpn_reg       [0:DEPTH-1];
-  reg     [   `MPF_PPN_W-1:0] ppn_reg       [0:DEPTH-1];
-  reg     [        DEPTH-1:0] fault_reg;
-  reg     [        DEPTH-1:0] perm_reg;
-  reg     [        WIDTH-1:0] data_reg      [0:DEPTH-1];
+  reg  [              2:0] count_reg;
+  reg  [        DEPTH-1:0] dead_reg;
+  reg  [              1:0] state_reg     [0:DEPTH-1];
+  reg  [`MPF_TLB_ID_W-1:0] walk_reg      [0:DEPTH-1];
+  reg  [        WALKS-1:0] block_reg     [0:DEPTH-1];
+  reg  [   `MPF_VPN_W-1:0] vpn_reg       [0:DEPTH-1];
+  reg  [   `MPF_PPN_W-1:0] ppn_reg       [0:DEPTH-1];
+  reg  [        DEPTH-1:0] fault_reg;
+  reg  [        DEPTH-1:0] perm_reg;
+  reg  [        WIDTH-1:0] data_reg      [0:DEPTH-1];
 
   // walk slots and the request register
-  reg     [        WALKS-1:0] busy_reg;
-  reg     [        WALKS-1:0] stale_reg;
-  reg     [   `MPF_VPN_W-1:0] slot_vpn_reg  [0:WALKS-1];
-  reg     [  `MPF_ASID_W-1:0] slot_asid_reg [0:WALKS-1];
-  reg                         req_valid_reg;
-  reg     [`MPF_TLB_ID_W-1:0] req_id_reg;
-  reg     [   `MPF_VPN_W-1:0] req_vpn_reg;
-  reg     [  `MPF_ASID_W-1:0] req_asid_reg;
+  reg  [        WALKS-1:0] busy_reg;
+  reg  [        WALKS-1:0] stale_reg;
+  reg  [   `MPF_VPN_W-1:0] slot_vpn_reg  [0:WALKS-1];
+  reg  [  `MPF_ASID_W-1:0] slot_asid_reg [0:WALKS-1];
+  reg                      req_valid_reg;
+  reg  [`MPF_TLB_ID_W-1:0] req_id_reg;
+  reg  [   `MPF_VPN_W-1:0] req_vpn_reg;
+  reg  [  `MPF_ASID_W-1:0] req_asid_reg;
 
   // entries after this cycle's walk events
-  reg     [        DEPTH-1:0] upd_dead;
-  reg     [              1:0] upd_state     [0:DEPTH-1];
-  reg     [`MPF_TLB_ID_W-1:0] upd_walk      [0:DEPTH-1];
-  reg     [        WALKS-1:0] upd_block     [0:DEPTH-1];
-  reg     [   `MPF_PPN_W-1:0] upd_ppn       [0:DEPTH-1];
-  reg     [        DEPTH-1:0] upd_fault;
-  reg     [        DEPTH-1:0] upd_perm;
+  reg  [        DEPTH-1:0] upd_dead;
+  reg  [              1:0] upd_state     [0:DEPTH-1];
+  reg  [`MPF_TLB_ID_W-1:0] upd_walk      [0:DEPTH-1];
+  reg  [        WALKS-1:0] upd_block     [0:DEPTH-1];
+  reg  [   `MPF_PPN_W-1:0] upd_ppn       [0:DEPTH-1];
+  reg  [        DEPTH-1:0] upd_fault;
+  reg  [        DEPTH-1:0] upd_perm;
 
   // new entry
-  reg     [              1:0] push_state;
-  reg     [`MPF_TLB_ID_W-1:0] push_walk;
-  reg     [        WALKS-1:0] push_block;
-  reg     [   `MPF_PPN_W-1:0] push_ppn;
-  reg                         push_fault;
-  reg                         push_perm;
+  reg  [              1:0] push_state;
+  reg  [`MPF_TLB_ID_W-1:0] push_walk;
+  reg  [        WALKS-1:0] push_block;
+  reg  [   `MPF_PPN_W-1:0] push_ppn;
+  reg                      push_fault;
+  reg                      push_perm;
 
-  reg     [        DEPTH-1:0] eligible;
-  reg     [              1:0] issue_entry;
-  reg     [`MPF_TLB_ID_W-1:0] issue_slot;
-  wire                        any_eligible;
-  wire                        any_slot;
-  wire                        issue;
-  wire    [   `MPF_VPN_W-1:0] issue_vpn;
+  reg  [        DEPTH-1:0] eligible;
+  reg  [              1:0] issue_entry;
+  reg  [`MPF_TLB_ID_W-1:0] issue_slot;
+  wire                     any_eligible;
+  wire                     any_slot;
+  wire                     issue;
+  wire [   `MPF_VPN_W-1:0] issue_vpn;
 
-  wire    [        WALKS-1:0] slot_sent;
-  wire                        rsp_hit;
-  wire                        rsp_live;
-  wire    [        WALKS-1:0] slot_free;
-  wire                        req_accept;
-  wire                        pop;
+  wire [        WALKS-1:0] slot_sent;
+  wire                     rsp_hit;
+  wire                     rsp_live;
+  wire [        WALKS-1:0] slot_free;
+  wire                     req_accept;
+  wire                     pop;
 
-  integer                     j;
-  integer                     s;
   genvar g;
 
   assign pop = m_head_pop && (count_reg != 3'd0);
@@ -145,7 +143,10 @@ module mpf_xlat_missq #(
   assign m_fill_perm = m_tlb_rsp_perm;
 
   // walk issue, oldest entry that needs one
-  always @* begin
+  always @* begin : p_eligible
+    integer j;
+    integer s;
+
     for (j = 0; j < DEPTH; j = j + 1) begin
       eligible[j] = (j < count_reg) && !dead_reg[j] && (state_reg[j] == MISS_NEED) &&
           (block_reg[j] == {WALKS{1'b0}});
@@ -171,7 +172,9 @@ module mpf_xlat_missq #(
   assign issue_vpn = vpn_reg[issue_entry];
 
   // entry updates
-  always @* begin
+  always @* begin : p_upd_dead
+    integer j;
+
     for (j = 0; j < DEPTH; j = j + 1) begin
       upd_dead[j]  = dead_reg[j] || flush;
       upd_state[j] = state_reg[j];
@@ -195,7 +198,9 @@ module mpf_xlat_missq #(
   end
 
   // state of a new entry
-  always @* begin
+  always @* begin : p_push_state
+    integer s;
+
     push_state = MISS_NEED;
     push_walk  = {`MPF_TLB_ID_W{1'b0}};
     push_block = {WALKS{1'b0}};
@@ -222,7 +227,9 @@ module mpf_xlat_missq #(
   end
 
   // shift, then append
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_dead
+    integer j;
+
     for (j = 0; j < DEPTH; j = j + 1) begin
       if (j[2:0] + {2'b00, pop} < count_reg) begin
         if (pop && (j < DEPTH - 1)) begin
@@ -267,7 +274,9 @@ module mpf_xlat_missq #(
   end
 
   // walk slots
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_busy
+    integer s;
+
     if (!rst_n) begin
       busy_reg  <= {WALKS{1'b0}};
       stale_reg <= {WALKS{1'b0}};

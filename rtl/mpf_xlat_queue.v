@@ -24,24 +24,24 @@ module mpf_xlat_queue #(
 
   localparam [COUNT_W:0] FULL = DEPTH[COUNT_W:0];
 
-  reg     [  WIDTH-1:0] data_reg   [0:DEPTH-1];
-  reg     [  WIDTH-1:0] data_next  [0:DEPTH-1];
-  reg     [COUNT_W-1:0] count_reg;
-  reg     [COUNT_W-1:0] count_next;
+  reg  [  WIDTH-1:0] data_reg   [0:DEPTH-1];
+  reg  [  WIDTH-1:0] data_next  [0:DEPTH-1];
+  reg  [COUNT_W-1:0] count_reg;
+  reg  [COUNT_W-1:0] count_next;
 
-  reg     [  LANES-1:0] accept;
-  reg     [  COUNT_W:0] rank       [0:LANES-1];
-  reg     [  COUNT_W:0] taken;
-  wire                  pop;
-  wire                  shift;
-  wire    [  COUNT_W:0] base;
-  reg     [  COUNT_W:0] position;
+  reg  [  LANES-1:0] accept;
+  reg  [  COUNT_W:0] rank       [0:LANES-1];
+  reg  [  COUNT_W:0] taken;
+  wire               pop;
+  wire               shift;
+  wire [  COUNT_W:0] base;
+  reg  [  COUNT_W:0] position;
 
-  integer               i;
-  integer               j;
 
   // admission against the occupancy at the start of the cycle
-  always @* begin
+  always @* begin : p_taken
+    integer i;
+
     taken = {(COUNT_W + 1) {1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
       rank[i]   = taken;
@@ -84,7 +84,10 @@ module mpf_xlat_queue #(
   assign base  = clear ? {(COUNT_W + 1) {1'b0}} : {1'b0, count_reg};
 
   // stored entries then accepted arrivals, shifted by the pop
-  always @* begin
+  always @* begin : p_data_2
+    integer i;
+    integer j;
+
     for (j = 0; j < DEPTH; j = j + 1) begin
       data_next[j] = data_reg[j];
       position = j[COUNT_W:0] + {{COUNT_W{1'b0}}, shift};
@@ -111,7 +114,9 @@ module mpf_xlat_queue #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : p_data
+    integer j;
+
     for (j = 0; j < DEPTH; j = j + 1) begin
       data_reg[j] <= data_next[j];
     end

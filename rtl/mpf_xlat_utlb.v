@@ -24,18 +24,17 @@ module mpf_xlat_utlb (
   localparam integer ENTRIES = `MPF_UTLB_ENTRIES;
   localparam integer INDEX_W = $clog2(ENTRIES);
 
-  reg     [   ENTRIES-1:0] valid_reg;
-  reg     [`MPF_VPN_W-1:0] vpn_reg    [0:ENTRIES-1];
-  reg     [`MPF_PPN_W-1:0] ppn_reg    [0:ENTRIES-1];
-  reg     [   ENTRIES-1:0] fault_reg;
-  reg     [   ENTRIES-1:0] perm_reg;
-  reg     [   INDEX_W-1:0] victim_reg;
+  reg  [   ENTRIES-1:0] valid_reg;
+  reg  [`MPF_VPN_W-1:0] vpn_reg    [0:ENTRIES-1];
+  reg  [`MPF_PPN_W-1:0] ppn_reg    [0:ENTRIES-1];
+  reg  [   ENTRIES-1:0] fault_reg;
+  reg  [   ENTRIES-1:0] perm_reg;
+  reg  [   INDEX_W-1:0] victim_reg;
 
-  reg     [   INDEX_W-1:0] free_index;
-  wire                     any_free;
-  wire    [   INDEX_W-1:0] fill_index;
+  reg  [   INDEX_W-1:0] free_index;
+  wire                  any_free;
+  wire [   INDEX_W-1:0] fill_index;
 
-  integer                  e;
   genvar g;
 
   // cam
@@ -47,7 +46,9 @@ module mpf_xlat_utlb (
 
   assign lookup_hit = |lookup_match;
 
-  always @* begin
+  always @* begin : p_lookup_ppn
+    integer e;
+
     lookup_ppn   = {`MPF_PPN_W{1'b0}};
     lookup_fault = 1'b0;
     lookup_perm  = 1'b0;
@@ -59,7 +60,9 @@ module mpf_xlat_utlb (
   end
 
   // replacement: lowest free entry, else round robin
-  always @* begin
+  always @* begin : p_free_index
+    integer e;
+
     free_index = {INDEX_W{1'b0}};
     for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
       if (!valid_reg[e]) begin
