@@ -59,7 +59,11 @@ done | xargs -0 -n 5 -P "$jobs" bash -c 'run_one "$@"' _ | sort >"$work/results.
 cat "$work/results.tsv"
 waived=$(tail -n +2 "$table" | awk -F'\t' '$10 ~ /^waived/' | wc -l)
 killed=$(grep -c $'\tkilled$' "$work/results.tsv")
-other=$(grep -vc $'\tkilled$' "$work/results.tsv")
+gone=$(grep -cE $'\t(line-gone|no-build)$' "$work/results.tsv")
+other=$(grep -vcE $'\t(killed|line-gone|no-build)$' "$work/results.tsv")
+if [ "$gone" -gt 0 ]; then
+  echo "mutants: $gone rows whose line is gone or that do not build; they leave the table"
+fi
 echo "mutants: $killed killed, $other not killed, $waived waived"
 if [ "$waived" -gt 2 ]; then
   echo "mutants: more than two waived rows"
