@@ -15,6 +15,8 @@ HDL := $(shell find rtl dv -name '*.v' -o -name '*.sv' | sort)
 all: lint elab test
 
 include dv/tb.mk
+include dv/coverage.mk
+include dv/formal.mk
 include dv/traces.mk
 include dv/unit.mk
 include dv/mutants.mk
