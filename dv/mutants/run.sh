@@ -15,18 +15,7 @@ run_one() {
   rm -rf "$copy"
   mkdir -p "$copy"
   (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
-  if ! python3 - "$copy/$file" "$old" "$new" <<'PY'
-import sys
-path, old, new = sys.argv[1:4]
-lines = open(path).read().split("\n")
-hits = [i for i, line in enumerate(lines) if line.strip() == old]
-if len(hits) != 1:
-    sys.exit(1)
-indent = lines[hits[0]][: len(lines[hits[0]]) - len(lines[hits[0]].lstrip())]
-lines[hits[0]] = indent + new
-open(path, "w").write("\n".join(lines))
-PY
-  then
+  if ! python3 "$root/dv/mutants/apply.py" "$copy/$file" "$old" "$new"; then
     echo -e "$id\tline-gone"
     return
   fi
