@@ -26,6 +26,9 @@ proc pin_name {pin} {
 }
 
 proc worst_path {from to} {
+  if {[llength $from] == 0 || [llength $to] == 0} {
+    return ""
+  }
   set paths [find_timing_paths -path_delay max -from $from -to $to]
   if {[llength $paths] == 0} {
     return ""
@@ -69,7 +72,7 @@ puts [format "%-22s %.0f ps" "worst setup slack" $wns]
 puts [format "%-22s %.0f ps" "total negative slack" $tns]
 set internal [worst_path $launch_pins $capture_pins]
 if {$internal ne ""} {
-  puts [format "%-22s %.0f ps (%s -> %s)" "worst internal slack" {*}$internal]
+  puts [format "%-22s %.0f ps (%s -> %s)" "register to register" {*}$internal]
 }
 puts [format "%-22s %d" "standard cells" $cells]
 puts [format "%-22s %d" "macros" $macros]
