@@ -260,6 +260,13 @@ which is 1,277 ps of logic. The loop adds to this the clock-to-q of
 ``wb_entry_reg``, the forward and write-data multiplexers and the setup
 time.
 
+The selection network of the lane bypass was measured the same way with
+``make synth-unit UNIT=dep_select`` (RTL ``cce8d9a``, 29,363 cells). Its
+worst path, from the items to the second youngest chain (``second``), has
+399 ps of slack between the port budgets, which is 1,101 ps of logic. The
+full bypass adds the table read multiplexers ahead of it and the table write
+after it.
+
 Open items
 ----------
 
