@@ -100,20 +100,20 @@ Structures
      - 64 x 4 x 2 flops
      - Rank of each way, 0 for the way filled last. Reset to 0, 1, 2, 3.
    * - Cache slots
-     - 16 x 114 flops
+     - 16 x 115 flops
      - State (empty, fill, valid), hash, way and way-known, last VA, stride,
        ``Q``, run-ahead flag, miss entry number, and a row of the 16 x 16
        recency matrix.
    * - Miss entries
-     - 4 x 205 flops
-     - Busy, record count (1 to 9) and the differences of records 2 to 9.
+     - 8 x 330 flops
+     - Busy, record count (1 to 14) and the differences of records 2 to 14.
        The VA of the first record travels with the fill.
    * - Fill queue
-     - 4 x 70 flops
+     - 4 x 71 flops
      - Miss entry, slot, set, tag and first VA of fills waiting for the read
        port.
    * - Write-back queue
-     - 4 x 93 flops
+     - 8 x 93 flops
      - Live bit, set, way and the evicted entry.
    * - Write stage and last write
      - 93 + 343 flops
@@ -125,8 +125,14 @@ Structures
      - 4 x 81 flops
      - Candidates waiting for the output.
 
-Flops come to about 7.5 kbit, most of it in the cache slots and the line
-state.
+Flops come to about 10 kbit, most of it in the miss entries, the cache
+slots and the line state.
+
+The number of miss entries is the parameter ``MSHRS`` (6 or 8, default 8).
+The record list depth (``MSHRS + 6``), the fill queue (``MSHRS / 2`` fills,
+rounded up to a power of two) and the write-back queue (``MSHRS`` rounded up
+to a power of two) follow from it. The tables in this document give the
+values for eight entries.
 
 Pipeline
 --------
@@ -172,11 +178,13 @@ Cycle ``t`` is the cycle in which the record is valid on ``s_rec_*``.
      - Earliest cycle of the candidate on ``m_cand_*``.
 
 Cycles F1 to F3 are counted from the read, which is ``t+1`` for a fill that
-does not wait. Fills take the read port ahead of write-backs, and with four
-miss entries a fill waits at most two cycles (only the lane 1 fill of a
-cycle that follows a cycle of two misses waits that long). A miss entry
-therefore holds at most nine records, the first plus two per update cycle
-until the install.
+does not wait. Fills take the read port ahead of write-backs and read in
+allocation order, one per cycle. A fill waits at most ``MSHRS / 2`` cycles
+(four with eight entries, reached by the lane 1 fill of the fourth
+consecutive cycle of two misses), because every waiting fill holds a miss
+entry. A miss entry takes two records in its allocation cycle when both
+lanes carry its PC and two per update cycle until the install, so it holds
+at most ``MSHRS + 6`` records (14).
 
 Update rule details
 -------------------
@@ -186,11 +194,12 @@ the stride, the stride takes the saturated value (``0x7fffff`` or
 ``0x800000``), which a later in-range difference of exactly that value does
 match. The difference is taken on VA bits 47:0 modulo 2^48.
 
-The install applies up to eleven records in one step (nine from the miss
-entry and two in the update stage). Every difference is
-compared with every earlier one and with the stride read from the table in
-parallel, and the chain only carries ``Q`` and a one-hot choice of which
-source is the current stride.
+The install applies up to sixteen records in one step (fourteen from the miss
+entry and two in the update stage). Every difference is compared with every
+earlier one and with the stride read from the table in parallel, and the
+chain only carries ``Q`` and a one-hot choice of which source is the current
+stride. Each step of the chain is a 17-input AND-OR of the one-hot choice
+with its row of compares, followed by the ``Q`` step.
 
 Candidates
 ----------
@@ -269,14 +278,14 @@ Throughput
 Hits are applied at two records per cycle without limit. A miss entry is
 busy from the update cycle of its allocation to its install, four cycles for
 a fill that does not wait, and it can be given to a record in the lookup
-cycle of its install. The four entries therefore take four misses in two
-consecutive cycles and sustain one miss per cycle (50 % of the records at two
-records per cycle). Same-cycle pairs of misses are sustained every third
-cycle, because the second fill of each pair waits for the read port. A miss
-that evicts a valid slot also needs a read of the table for the write-back
-merge, and write-backs only read in cycles without a fill, so misses that
-evict are sustained at one every two cycles (25 %). The write-back queue
-takes four evictions ahead of their reads.
+cycle of its install. The read port sustains one miss per cycle (50 % of the
+records at two records per cycle). Above that rate the fills queue, and the
+eight entries take two misses per cycle for four consecutive cycles from an
+idle state. A miss that evicts a valid slot also needs a read of the table
+for the write-back merge, and write-backs only read in cycles without a fill,
+so misses that evict are sustained at one every two cycles (25 %). The
+write-back queue takes the eight evictions of such a burst ahead of their
+reads.
 
 A record that needs an allocation is dropped and counted in its lookup cycle
 exactly when one of these holds:
@@ -292,9 +301,16 @@ exactly when one of these holds:
 
 For these checks lane 1 counts lane 0's miss in a shared set and lane 0's
 possible write-back whenever lane 0 needs an allocation, even in a cycle
-where lane 0 is dropped. The directed test of three consecutive cycles of two
-new PCs shows the first condition (both records of the third cycle are
-dropped).
+where lane 0 is dropped.
+
+From an idle state (no miss entry busy and no fill waiting), the first
+condition is first met by lane 1 in the fifth consecutive cycle in which both
+lanes miss on new PCs. With eight entries, the fills of the first four cycles
+read in cycles 1 to 8 of the burst (cycle 0 is its first lookup cycle) and
+install in cycles 4 to 11, so in cycle 4 exactly one entry is free. Six entries
+take three such cycles, and the fourth drops both records. Traffic that
+mixes such cycles with cycles of one miss or none drops a record only when
+the number of busy entries, counted as above, reaches ``MSHRS``.
 
 Counters
 --------
@@ -330,17 +346,18 @@ low.
 Timing
 ------
 
-Not yet synthesized. The longest paths expected are the lookup cycle (16-way
-compare, 16:1 pick of the last VA and a 48-bit subtraction, beside the two
-victim searches, which rank the slots in parallel) and the install (a chain of
-eleven small steps after parallel 25-bit compares).
+The longest paths expected are the lookup cycle (16-way compare, 16:1 pick
+of the last VA and a 48-bit subtraction, beside the two victim searches,
+which rank the slots in parallel) and the install. The install is an 8:1
+pick of the miss entry's list, parallel 25-bit compares, and a chain of
+sixteen small steps (eleven with four miss entries).
 
 Verification
 ------------
 
 The unit test is in ``dv/unit/stride`` and runs with
 ``make -C dv/unit/stride`` (Verilator, assertions on, random initial state,
-fixed seed). The reference is an unlimited table written from the update
+fixed seed). ``MSHRS=6`` on the command line builds the six-entry variant. The reference is an unlimited table written from the update
 rule. Records are judged in one of three ways: exact (verdict and stride equal
 the reference), implied (a confident verdict must agree with the reference,
 used while entries warm up) or never confident. Candidates are checked as an
@@ -373,9 +390,14 @@ had at most four PCs.
      - Pairs of new PCs in one cycle, in different sets and in one set, then
        the same-set pairs refilled from the table. Exact verdicts for new
        PCs, no drops and the install state against the reference.
-   * - Miss entries exhausted
-     - Three consecutive cycles of two new PCs, exactly two drops, then
-       exact.
+   * - Bursts of two misses
+     - Three, four and five consecutive cycles of two new PCs from idle,
+       then exact. The expected drops come from the rule above, computed in
+       the testbench (none for three and four cycles, one for five, with
+       eight entries). In the four-cycle case both lanes then carry the last
+       PC of the burst until its install, so its miss entry holds more than
+       nine records. A four-cycle burst that evicts sixteen valid slots has no
+       drops.
    * - Write-back burst
      - Four entries of one set evicted in consecutive cycles, so that the
        write-back merges meet the previous write, then refilled and judged
@@ -400,5 +422,5 @@ The bound checker ``rtl/sva/mpf_stride_checker.sv`` checks the verdict timing,
 miss entry and write-back queue overflow and underflow, unique tags and ways
 among the slots, at most four slots per set, distinct slots and miss entries
 for two allocations of one cycle, a drop only with no free miss entry or no
-victim, a fill read in every cycle with a fill waiting and at most two
+victim, a fill read in every cycle with a fill waiting and at most ``MSHRS / 2``
 waiting, a fill way no slot holds, and the one-step movement of ``Q``.

@@ -1,6 +1,8 @@
 `include "mpf_defs.vh"
 
-module mpf_stride (
+module mpf_stride #(
+    parameter integer MSHRS = 8
+) (
     input wire clk,
     input wire rst_n,
 
@@ -55,20 +57,27 @@ module mpf_stride (
   localparam integer CNT_W = `MPF_CNT_INC_W;
   localparam integer ENTRY_W = TAG_W + LAST_W + STRIDE_W + Q_W;
 
-  // A fill reads the table at most two cycles after its allocation and
-  // installs three cycles after the read, so a miss entry never holds more
-  // than nine records.
-  localparam integer MSHRS = 4;
-  localparam integer MSHR_W = 2;
-  localparam integer LIST_DEPTH = 9;
+  // A fill reads the table at most MSHRS/2 cycles after its allocation and
+  // installs three cycles after the read. A miss entry takes two records at
+  // allocation and two per update cycle before the install, so it never
+  // holds more than MSHRS + 6 records.
+  localparam integer MSHR_W = $clog2(MSHRS);
+  localparam integer LIST_DEPTH = MSHRS + 6;
   localparam integer LIST_STORE = LIST_DEPTH - 1;
-  localparam integer COUNT_W = 4;
+  localparam integer COUNT_W = $clog2(LIST_DEPTH + 1);
   localparam integer CHAIN = LIST_DEPTH + LANES;
-  localparam integer LIST_INDEX_W = 5;
+  localparam integer LIST_INDEX_W = $clog2(MSHRS * LIST_STORE);
 
-  localparam integer WBQ_DEPTH = 4;
-  localparam integer WBQ_PTR_W = 2;
-  localparam integer WBQ_COUNT_W = 3;
+  // at most MSHRS/2 fills wait for the read port
+  localparam integer FQ_PTR_W = MSHR_W - 1;
+  localparam integer FQ_DEPTH = 1 << FQ_PTR_W;
+  localparam integer FQ_COUNT_W = FQ_PTR_W + 1;
+
+  // Write-backs only read in cycles without a fill, so the queue is sized
+  // to take the evictions of a burst that fills every miss entry.
+  localparam integer WBQ_PTR_W = MSHR_W;
+  localparam integer WBQ_DEPTH = 1 << WBQ_PTR_W;
+  localparam integer WBQ_COUNT_W = WBQ_PTR_W + 1;
   localparam integer WBQ_USED_W = WBQ_COUNT_W + 1;
 
   localparam [1:0] SLOT_EMPTY = 2'd0;
@@ -79,6 +88,8 @@ module mpf_stride (
   localparam [Q_W-1:0] Q_CONF = 2'd2;
   localparam [WBQ_USED_W-1:0] WBQ_SIZE = WBQ_DEPTH[WBQ_USED_W-1:0];
   localparam [SLOT_W:0] SET_LIMIT = WAYS[SLOT_W:0];
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam [COUNT_W-1:0] COUNT_PAIR = 2;
 
 
   // The enable is applied at translation, where the drop is counted. Every
@@ -659,10 +670,10 @@ module mpf_stride (
         if ((i == 0) && u_follow[1]) begin
           slot_last_next[u_victim[i]] = u_va_reg[VA_W+:LAST_W];
           mshr_list_next[u_mshr[i]*LIST_STORE] = u_diff[1];
-          mshr_count_next[u_mshr[i]] = 4'd2;
+          mshr_count_next[u_mshr[i]] = COUNT_PAIR;
         end else begin
           slot_last_next[u_victim[i]] = u_va_reg[i*VA_W+:LAST_W];
-          mshr_count_next[u_mshr[i]]  = 4'd1;
+          mshr_count_next[u_mshr[i]]  = COUNT_ONE;
         end
       end
     end
@@ -769,9 +780,9 @@ module mpf_stride (
       .WBQ_DEPTH  (WBQ_DEPTH),
       .WBQ_PTR_W  (WBQ_PTR_W),
       .WBQ_COUNT_W(WBQ_COUNT_W),
-      .FQ_DEPTH   (MSHRS),
-      .FQ_PTR_W   (MSHR_W),
-      .FQ_COUNT_W (MSHR_W + 1),
+      .FQ_DEPTH   (FQ_DEPTH),
+      .FQ_PTR_W   (FQ_PTR_W),
+      .FQ_COUNT_W (FQ_COUNT_W),
       .ENTRY_W    (ENTRY_W)
   ) u_fill (
       .clk(clk),

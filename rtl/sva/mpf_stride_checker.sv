@@ -3,14 +3,14 @@
 module mpf_stride_checker #(
     parameter int SLOTS      = `MPF_STRIDE_CACHE_ENTRIES,
     parameter int SLOT_W     = 4,
-    parameter int MSHRS      = 4,
-    parameter int MSHR_W     = 2,
+    parameter int MSHRS      = 8,
+    parameter int MSHR_W     = 3,
     parameter int COUNT_W    = 4,
-    parameter int LIST_DEPTH = 9,
-    parameter int WBQ_DEPTH  = 4,
-    parameter int WBQ_W      = 3,
+    parameter int LIST_DEPTH = 14,
+    parameter int WBQ_DEPTH  = 8,
+    parameter int WBQ_W      = 4,
     parameter int FQ_W       = 3,
-    parameter int FILL_WAIT  = 2
+    parameter int FILL_WAIT  = 4
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -244,7 +244,16 @@ module mpf_stride_checker #(
 
 endmodule
 
-bind mpf_stride mpf_stride_checker u_mpf_stride_checker (
+bind mpf_stride mpf_stride_checker #(
+    .MSHRS     (MSHRS),
+    .MSHR_W    (MSHR_W),
+    .COUNT_W   (COUNT_W),
+    .LIST_DEPTH(LIST_DEPTH),
+    .WBQ_DEPTH (WBQ_DEPTH),
+    .WBQ_W     (WBQ_COUNT_W),
+    .FQ_W      (FQ_COUNT_W),
+    .FILL_WAIT (MSHRS / 2)
+) u_mpf_stride_checker (
     .clk             (clk),
     .rst_n           (rst_n),
     .s_rec_valid     (s_rec_valid),

@@ -1,7 +1,9 @@
 `timescale 1ns / 1ps
 `include "mpf_defs.vh"
 
-module tb_stride;
+module tb_stride #(
+    parameter int MSHRS = 8
+);
 
   localparam int REC = `MPF_REC_LANES;
   localparam int W = `MPF_CNT_INC_W;
@@ -59,7 +61,9 @@ module tb_stride;
   logic [REC-1:0] s_ra_on;
   logic [`MPF_NUM_CNT*W-1:0] m_cnt_inc;
 
-  mpf_stride dut (
+  mpf_stride #(
+      .MSHRS(MSHRS)
+  ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
       .ctrl_stride_en  (1'b1),
@@ -748,14 +752,89 @@ module tb_stride;
     rotate(0, 4, 200, 2, 1, MODE_EXACT);
     end_test("two misses per cycle, same set refilled from the table", 0, 200);
 
-    // Six new pcs in three consecutive cycles: the first four take every
-    // miss entry, so both records of the third cycle are dropped.
-    begin_test("miss entries exhausted");
+    begin_test("three cycles of two misses on new pcs");
     ctrl_d = 5'd2;
     make_pcs(6, 30, 3, 8);
     miss_pairs(0, 6, 3, 8, MODE_EXACT);
     rotate(0, 6, 300, 2, 1, MODE_EXACT);
-    end_test("miss entries exhausted", 2, 250);
+    end_test("three cycles of two misses on new pcs", burst_drops(MSHRS, 3), 250);
+
+    test_four_cycle_burst();
+    test_evicting_burst();
+
+    // one cycle more than the miss entries absorb
+    begin_test("five cycles of two misses on new pcs");
+    ctrl_d = 5'd2;
+    make_pcs(10, 33, 3, 8);
+    miss_pairs(0, 10, 5, 8, MODE_EXACT);
+    rotate(0, 10, 400, 2, 1, MODE_EXACT);
+    end_test("five cycles of two misses on new pcs", burst_drops(MSHRS, 5), 250);
+  endtask
+
+  // Drops of a burst of two new pcs per cycle from idle, from the stated
+  // rule: fills read one per cycle in allocation order and install three
+  // cycles later, and an entry is free again in the lookup cycle of its
+  // install. Lane 1 needs a second free entry.
+  function automatic int burst_drops(int entries, int cycles);
+    int install[$];
+    int next_read = 1;
+    int drops = 0;
+    int free;
+    for (int c = 0; c < cycles; c++) begin
+      free = entries;
+      foreach (install[k]) if (install[k] > c) free--;
+      for (int l = 0; l < REC; l++) begin
+        if (free > 0) begin
+          free--;
+          if (next_read < c + 1) next_read = c + 1;
+          install.push_back(next_read + 3);
+          next_read++;
+        end else begin
+          drops++;
+        end
+      end
+    end
+    return drops;
+  endfunction
+
+  // The last pc of the burst waits longest for its read, so both lanes
+  // carry it until its install and its miss entry holds the longest list.
+  task automatic test_four_cycle_burst();
+    longint held  [$] = '{8, 8, 16, 16, 16, 8, 8, 8, 8, 24, 24, 24, 8, 8, 8, 8, 8};
+    cyc_t   c;
+    int     k = 0;
+    begin_test("four cycles of two misses on new pcs, records held");
+    ctrl_d = 5'd3;
+    make_pcs(8, 31, 3, 8);
+    pc_stride[7] = 8;
+    miss_pairs(0, 8, 4, 0, MODE_EXACT);
+    while (k < held.size()) begin
+      c = idle();
+      for (int l = 0; l < REC && k < held.size(); l++) begin
+        c.rec[l] = mk(pc_hash[7], pc_va[7], MODE_IMPLY, 1'b0);
+        pc_va[7] = pc_va[7] + 64'(held[k]);
+        k++;
+      end
+      stim.push_back(c);
+    end
+    repeat (8) stim.push_back(idle());
+    rotate(0, 8, 400, 2, 1, MODE_EXACT);
+    end_test("four cycles of two misses on new pcs, records held", burst_drops(MSHRS, 4), 300);
+  endtask
+
+  // sixteen valid slots first, so every miss of the burst evicts
+  task automatic test_evicting_burst();
+    begin_test("four cycles of two misses that evict");
+    ctrl_d = 5'd2;
+    make_pcs(24, 0, 1, 16);
+    for (int i = 0; i < 16; i++) pc_hash[i] = hash_of(300 + i, 4 * i);
+    for (int i = 16; i < 24; i++) pc_hash[i] = hash_of(400 + i, 2 + 8 * (i - 16));
+    rotate(0, 16, 32, 1, 2, MODE_EXACT);
+    repeat (8) stim.push_back(idle());
+    miss_pairs(16, 8, 4, 8, MODE_EXACT);
+    rotate(16, 8, 240, 2, 1, MODE_EXACT);
+    rotate(0, 16, 64, 1, 2, MODE_IMPLY);
+    end_test("four cycles of two misses that evict", burst_drops(MSHRS, 4), 150);
   endtask
 
   task automatic test_hysteresis();
@@ -964,7 +1043,7 @@ module tb_stride;
   endtask
 
   // hazard paths seen in the design, counted over the whole run
-  localparam int EVENTS = 12;
+  localparam int EVENTS = 14;
   int events[EVENTS];
   string event_name[EVENTS] = '{
       "fill read meets last-cycle write",
@@ -978,7 +1057,9 @@ module tb_stride;
       "record held for a fill",
       "two records of one entry in one cycle",
       "two allocations in one cycle",
-      "fill read waits for the port"
+      "fill read waits for the port",
+      "three fills wait for the port",
+      "miss entry above nine records"
   };
 
   always @(posedge clk) begin
@@ -989,7 +1070,7 @@ module tb_stride;
       if (dut.u_fill.w1_valid_reg && dut.u_fill.lw_valid_reg &&
           dut.u_fill.lw_set_reg == dut.u_fill.w1_set_reg)
         events[1]++;
-      for (int q = 0; q < 4; q++) begin
+      for (int q = 0; q < $bits(dut.u_fill.wbq_live_reg); q++) begin
         if (dut.u_fill.f1_valid_reg && dut.u_fill.wbq_live_reg[q] &&
             dut.u_fill.wbq_set_reg[q] == dut.u_fill.f1_set_reg &&
             dut.u_fill.f1_match[dut.u_fill.wbq_way_reg[q]])
@@ -1004,6 +1085,10 @@ module tb_stride;
       if (dut.chained) events[9]++;
       if (dut.u_alloc == 2'b11) events[10]++;
       if (dut.u_fill.fq_count_reg != 0) events[11]++;
+      if (dut.u_fill.fq_count_reg >= 3) events[12]++;
+      for (int m = 0; m < MSHRS; m++) begin
+        if (dut.mshr_count_reg[m] > 9) events[13]++;
+      end
     end
   end
 
