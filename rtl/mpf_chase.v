@@ -123,7 +123,8 @@ module mpf_chase (
   reg [SLOTS-1:0] slot_valid_reg[0:ENTRIES-1];
   reg [SLOTS-1:0] slot_self_reg[0:ENTRIES-1];
   reg [SLOTS*`MPF_ALPHA_W-1:0] slot_alpha_reg[0:ENTRIES-1];
-  reg [SLOTS*`MPF_BETA_W-1:0] slot_beta_reg[0:ENTRIES-1];
+  // a flat vector keeps the betas in flops, since two allocations a cycle need two write ports
+  reg [ENTRIES*SLOTS*`MPF_BETA_W-1:0] slot_beta_reg;
 
   reg [STATE_W-1:0] state_next[0:ENTRIES-1];
 
@@ -358,7 +359,7 @@ module mpf_chase (
       .s_slot_valid(slot_valid_reg[engine_entry_reg]),
       .s_slot_self (slot_self_reg[engine_entry_reg]),
       .s_slot_alpha(slot_alpha_reg[engine_entry_reg]),
-      .s_slot_beta (slot_beta_reg[engine_entry_reg]),
+      .s_slot_beta (slot_beta_reg[engine_entry_reg*SLOTS*`MPF_BETA_W+:SLOTS*`MPF_BETA_W]),
       .m_done_valid(done_valid),
       .m_done_entry(done_entry),
       .m_done_next (done_next),
@@ -601,17 +602,18 @@ module mpf_chase (
       end
       for (l = 0; l < LANES; l = l + 1) begin
         if (alloc_take[l] & (alloc_entry[l] == i[IDX_W-1:0])) begin
-          hop_reg[i]        <= alloc_kind[l] == `MPF_ALLOC_HOP;
-          index_reg[i]      <= alloc_index[l];
-          gen_reg[i]        <= s_alloc_gen[l*`MPF_GEN_W+:`MPF_GEN_W];
-          va_reg[i]         <= s_alloc_va[l*`MPF_VA_W+:`MPF_VA_W];
-          va_ok_reg[i]      <= s_alloc_va_ok[l];
-          funct3_reg[i]     <= s_alloc_funct3[l*`MPF_FUNCT3_W+:`MPF_FUNCT3_W];
-          hops_reg[i]       <= {`MPF_HOP_W{1'b0}};
+          hop_reg[i] <= alloc_kind[l] == `MPF_ALLOC_HOP;
+          index_reg[i] <= alloc_index[l];
+          gen_reg[i] <= s_alloc_gen[l*`MPF_GEN_W+:`MPF_GEN_W];
+          va_reg[i] <= s_alloc_va[l*`MPF_VA_W+:`MPF_VA_W];
+          va_ok_reg[i] <= s_alloc_va_ok[l];
+          funct3_reg[i] <= s_alloc_funct3[l*`MPF_FUNCT3_W+:`MPF_FUNCT3_W];
+          hops_reg[i] <= {`MPF_HOP_W{1'b0}};
           slot_valid_reg[i] <= s_alloc_slot_valid[l*SLOTS+:SLOTS];
-          slot_self_reg[i]  <= s_alloc_slot_self[l*SLOTS+:SLOTS];
+          slot_self_reg[i] <= s_alloc_slot_self[l*SLOTS+:SLOTS];
           slot_alpha_reg[i] <= s_alloc_slot_alpha[l*SLOTS*`MPF_ALPHA_W+:SLOTS*`MPF_ALPHA_W];
-          slot_beta_reg[i]  <= s_alloc_slot_beta[l*SLOTS*`MPF_BETA_W+:SLOTS*`MPF_BETA_W];
+          slot_beta_reg[i*SLOTS*`MPF_BETA_W+:SLOTS*`MPF_BETA_W] <=
+              s_alloc_slot_beta[l*SLOTS*`MPF_BETA_W+:SLOTS*`MPF_BETA_W];
         end
       end
     end

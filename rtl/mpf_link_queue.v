@@ -31,19 +31,19 @@ module mpf_link_queue #(
 
   localparam [PTR_W:0] FULL = DEPTH[PTR_W:0];
 
-  reg  [   DATA_W-1:0] data_reg   [0:DEPTH-1];
-  reg  [VERDICT_W-1:0] verdict_reg[0:DEPTH-1];
-  reg  [    PTR_W-1:0] head_reg;
-  reg  [    PTR_W-1:0] tail_reg;
-  reg  [      PTR_W:0] count_reg;
-  reg  [      PTR_W:0] count_next;
+  reg  [DEPTH*DATA_W-1:0] data_reg;
+  reg  [   VERDICT_W-1:0] verdict_reg[0:DEPTH-1];
+  reg  [       PTR_W-1:0] head_reg;
+  reg  [       PTR_W-1:0] tail_reg;
+  reg  [         PTR_W:0] count_reg;
+  reg  [         PTR_W:0] count_next;
 
-  wire                 accept0;
-  wire                 accept1;
-  wire [    PTR_W-1:0] slot0;
-  wire [    PTR_W-1:0] slot1;
-  wire [          1:0] pushes;
-  wire                 do_pop;
+  wire                    accept0;
+  wire                    accept1;
+  wire [       PTR_W-1:0] slot0;
+  wire [       PTR_W-1:0] slot1;
+  wire [             1:0] pushes;
+  wire                    do_pop;
 
   // admission counts the older push first
   assign accept0 = push_valid[0] && (count_reg < FULL);
@@ -70,12 +70,17 @@ module mpf_link_queue #(
   end
 
   // payload needs no reset, occupancy is tracked by the pointers
-  always @(posedge clk) begin
-    if (accept0) begin
-      data_reg[slot0] <= push_data[0+:DATA_W];
-    end
-    if (accept1) begin
-      data_reg[slot1] <= push_data[DATA_W+:DATA_W];
+  // a flat vector keeps the payload in flops, since a two-write array cannot map to a 1R1W macro
+  always @(posedge clk) begin : p_data
+    integer slot;
+
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+      if (accept0 && slot0 == slot[PTR_W-1:0]) begin
+        data_reg[slot*DATA_W+:DATA_W] <= push_data[0+:DATA_W];
+      end
+      if (accept1 && slot1 == slot[PTR_W-1:0]) begin
+        data_reg[slot*DATA_W+:DATA_W] <= push_data[DATA_W+:DATA_W];
+      end
     end
   end
 
@@ -99,7 +104,7 @@ module mpf_link_queue #(
   assign push_slot = {slot1, slot0};
   assign head_valid = (count_reg != 0);
   assign head_slot = head_reg;
-  assign head_data = data_reg[head_reg];
+  assign head_data = data_reg[head_reg*DATA_W+:DATA_W];
   assign head_verdict = verdict_reg[head_reg];
 
 endmodule

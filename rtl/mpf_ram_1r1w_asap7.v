@@ -68,6 +68,7 @@ module mpf_ram_1r1w_asap7 #(
               .raddr_in (raddr[TILE_ADDR_W-1:0]),
               .rdata_out(rdata_rows[row*PAD_W+col*TILE_WIDTH+:TILE_WIDTH]),
               .wen_in   (row_wen),
+              .wmask_in ({TILE_WIDTH{1'b1}}),
               .waddr_in (waddr[TILE_ADDR_W-1:0]),
               .wdata_in (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH])
           );
@@ -79,6 +80,7 @@ module mpf_ram_1r1w_asap7 #(
               .raddr_in (raddr[TILE_ADDR_W-1:0]),
               .rdata_out(rdata_rows[row*PAD_W+col*TILE_WIDTH+:TILE_WIDTH]),
               .wen_in   (row_wen),
+              .wmask_in ({TILE_WIDTH{1'b1}}),
               .waddr_in (waddr[TILE_ADDR_W-1:0]),
               .wdata_in (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH])
           );
@@ -90,6 +92,7 @@ module mpf_ram_1r1w_asap7 #(
               .raddr_in (raddr[TILE_ADDR_W-1:0]),
               .rdata_out(rdata_rows[row*PAD_W+col*TILE_WIDTH+:TILE_WIDTH]),
               .wen_in   (row_wen),
+              .wmask_in ({TILE_WIDTH{1'b1}}),
               .waddr_in (waddr[TILE_ADDR_W-1:0]),
               .wdata_in (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH])
           );

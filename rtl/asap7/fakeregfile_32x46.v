@@ -8,14 +8,15 @@ module fakeregfile_32x46 (
 
     input wire        wen_in,
     input wire [ 4:0] waddr_in,
-    input wire [45:0] wdata_in
+    input wire [45:0] wdata_in,
+    input wire [45:0] wmask_in
 );
 
   reg [45:0] mem_reg[0:31];
 
   always @(posedge wclk) begin
     if (wen_in) begin
-      mem_reg[waddr_in] <= wdata_in;
+      mem_reg[waddr_in] <= (mem_reg[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
 

@@ -8,14 +8,15 @@ module fakeregfile_64x64 (
 
     input wire        wen_in,
     input wire [ 5:0] waddr_in,
-    input wire [63:0] wdata_in
+    input wire [63:0] wdata_in,
+    input wire [63:0] wmask_in
 );
 
   reg [63:0] mem_reg[0:63];
 
   always @(posedge wclk) begin
     if (wen_in) begin
-      mem_reg[waddr_in] <= wdata_in;
+      mem_reg[waddr_in] <= (mem_reg[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
 
