@@ -91,13 +91,15 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - high
      - The subtraction runs in the stage after the RAM read. Predictions use
        the old beta.
-     - ``make synth`` (``doc/synthesis.rst``)
+     - ``make synth-unit UNIT=link_update`` (``synthesis.rst``). The
+       whole link unit is not yet timed (``known_issues.rst``).
    * - 10
      - Serial merging of four dependent lanes takes about 4.4 ns.
      - medium
      - The group is registered and each lane's two youngest chains come
        from a pairwise stamp order computed in parallel.
-     - ``make synth``, ``test-top-four_lane_chain``
+     - ``make synth-unit UNIT=dep_select`` (``synthesis.rst``),
+       ``test-top-four_lane_chain``, ``test-unit-dep``
    * - R2-1
      - A value read withdrawn at a context switch keeps its read-table
        entry, which no answer will free. Sixteen such switches stop all
@@ -112,7 +114,7 @@ target and test name (``make test-top-<name>`` runs one top-level test).
        is made from then on, and the bit never flips back.
      - medium
      - When the selected chain is empty, the other chain is used.
-     - ``test-top-kernel_isort``, ``test-unit-link``
+     - ``test-unit-dep`` (random chain-select flips against its reference)
    * - R2-3
      - A stride prefetch of a line ahead of a run-ahead read makes every
        read a duplicate. K never grows, and direct prefetches stay
@@ -137,8 +139,9 @@ target and test name (``make test-top-<name>`` runs one top-level test).
        run-ahead starts.
      - medium
      - The training cache holds 16 entries. Loops of more than 16 load PCs
-       still miss (listed in ``known_issues.rst``).
-     - ``test-unit-stride``
+       still miss (listed in ``known_issues.rst``). Two misses per cycle
+       are taken, with eight miss entries.
+     - ``test-unit-stride``, ``test-top-kernel_spmv`` (training drops)
    * - R2-6
      - A pointer loaded once stays in a register while 512 more loads
        retire, and its 10-bit stamp then looks younger than every new

@@ -1,9 +1,50 @@
 Known issues
 ============
 
-Each entry is a failing test, a missed target, a feature not yet built or a
-weakness found by a probe or by reasoning, with its reason. Failing tests
-listed here stay in the suite.
+Each entry is a failing test, a missed or unmeasured target, a feature not
+yet built or a weakness found by a probe or by reasoning, with its reason.
+Failing tests listed here stay in the suite and are kept out of the CI
+verdict by name (``TOP_KNOWN_FAIL`` in ``dv/tb.mk``, ``known`` rows in
+``dv/mutants/mutants.tsv``).
+
+Sign-off
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Whole-design synthesis not completed
+     - ``make synth`` on ``mpf_top`` reached technology mapping at about
+       509,000 generic gates and was stopped after it could not finish in
+       the time available. No whole-design slack, cell count or area exists.
+       The per-unit figures in ``synthesis.rst`` are from
+       ``make synth-unit``.
+   * - ``mpf_dep``, ``mpf_link`` and ``mpf_req`` not timed as units
+     - Their ``make synth-unit`` runs did not finish technology mapping. The
+       link compare-and-update logic (``mpf_link_update`` alone) has +223 ps
+       and the dependence selection network (``mpf_dep_select`` alone) +399
+       ps, both before the surrounding multiplexers, clock-to-q and setup are
+       added. The second link stage (observation ranking into the 68-bit
+       subtraction) is estimated at or just over 2.5 ns and is the most
+       likely miss.
+   * - ``mpf_stride`` timing after the eight-entry miss file
+     - The install chain grew from 11 to 16 steps. It is estimated at about
+       2.1 ns and has not been synthesized since (the last measured figure,
+       +364 ps, is for the four-entry version).
+   * - Layout not run
+     - ``make pnr`` is written and has not been run, so no routed, hold or
+       fast-corner figure exists, and the netlist has not been simulated
+       from X.
+   * - Formal depth
+     - The recent-line filter proofs are bounded (140 cycles with 2-bit
+       lines, 6 cycles at full width). No progress bound is proved for the
+       chain tracker or the read table.
+
+Design
+------
 
 .. list-table::
    :header-rows: 1
@@ -12,18 +53,80 @@ listed here stay in the suite.
    * - Item
      - Reason
    * - Stride training cache of 16 entries
-     - A loop with more than 16 load PCs still misses the training cache on
-       every record, so its loads get no stride verdict and no run-ahead.
-       The 1R1W stride RAM gives one refill and one write-back per cycle,
-       which two misses per cycle exceed.
+     - A loop with more than 16 load PCs misses the training cache on every
+       record, so its loads get no stride verdict and no run-ahead. The 1R1W
+       stride RAM gives one refill and one write-back per cycle, which
+       sustained misses on both lanes exceed.
+   * - Stride miss file
+     - A fifth consecutive cycle in which both records miss on new PCs drops
+       a training record (``stride.rst`` gives the exact condition). No
+       kernel reaches it.
    * - Micro-TLB not tagged with the ASID
      - The micro-TLB assumes the ASID changes only with a context switch
        event, as ``interface.rst`` requires of the core.
    * - Output register of ``mpf_xlat`` and translation enable
      - A request already in the ``mpf_xlat`` output register when
        ``s_ctx_xlat_en`` falls can still issue, one request at most.
-   * - Reference model written beside the unit tests
-     - The ``mpf_acc``, ``mpf_regs``, ``mpf_link``, ``mpf_stride`` and
-       ``mpf_xlat`` unit references were written by the designer of each
-       unit from the specification. The top-level model is independent of the
-       RTL.
+   * - Chain-select flips not counted when lost
+     - Each link bank queues up to 8 flips toward the dependence table. A
+       flip lost to a full queue is not counted, because no counter index
+       was assigned to it.
+   * - Possible second hop chase
+     - An op of the same producer that reaches the last link stage within
+       about two cycles of a hop-allocating op does not yet see the chase as
+       active and could allocate a second hop entry for the producer. Found
+       by reading the code, not by a test.
+   * - Held chase entry
+     - A chase entry that times out with its read still outstanding is not
+       reused until that read is answered. If another unit broke the
+       one-answer-per-read rule, the entry would stay out of use until the
+       next context switch or reset.
+   * - Short cyclic lists
+     - A cyclic list of four nodes or fewer is answered from the value
+       buffer, so the filter does not end its chase. The chase is still
+       bounded by the hop limit and the producer's ops, and no line is
+       requested twice.
+   * - Filter kept across a context switch
+     - The first value read of a new context to a line the old context
+       requested within the filter window is dropped as a duplicate and
+       ends its chain.
+   * - Uncounted notice when the value buffer is full
+     - When all four value-buffer lines are held with words still to
+       deliver, a waiting chase entry gets an ``OTHER`` notice that no
+       counter records.
+   * - Link op queue push in a clear cycle
+     - ``mpf_link_queue`` discards a push made in the cycle of a context
+       switch. Whether ``mpf_link`` ever pushes then, and so whether an op
+       could vanish without a count, has not been checked.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Unit references written beside the RTL
+     - The unit references of ``mpf_acc``, ``mpf_regs``, ``mpf_dep``,
+       ``mpf_link``, ``mpf_stride`` and ``mpf_xlat`` were written by the
+       designer of each unit from the specification. The top-level model is
+       independent of the RTL.
+   * - Completeness with chasing on
+     - Run-ahead and hop candidates, and direct candidates of run-ahead ops,
+       are checked as allowed by the model but not as expected, so the
+       top-level tests with chasing on check that every request is legal
+       much more strongly than that nothing was lost.
+   * - ``mpf_req`` unit paths
+     - ``mpf_req`` has no testbench of its own. Prefetch-to-L1 through it, a
+       translated value read waiting on an outstanding read of its line, the
+       ``DROP_WITHDRAW`` count, all four value-buffer lines held, and
+       ``DROP_CHASE_EVT`` are not aimed at by any unit case.
+   * - Noise on the ``rand_values`` trace
+     - The noise target is met on the random-value test (``test-top-noise``,
+       0 prefetches in 10,000 loads). On the ``rand_values`` trace, whose
+       array of values is itself strided and where a quarter of the pairs
+       index a table as ``8 * v + base`` (a real link), the block issues
+       about 8.6 prefetches and 89 value reads per 1,000 loads
+       (``test-top-trace_rand_values``).

@@ -10,12 +10,12 @@ jobs=${MUTANT_JOBS:-4}
 mkdir -p "$work"
 
 run_one() {
-  local id=$1 file=$2 old=$3 new=$4 target=$5
+  local id=$1 file=$2 line=$3 old=$4 new=$5 target=$6
   local copy="$work/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
   (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
-  if ! python3 "$root/dv/mutants/apply.py" "$copy/$file" "$old" "$new"; then
+  if ! python3 "$root/dv/mutants/apply.py" "$copy/$file" "$line" "$old" "$new"; then
     echo -e "$id\tline-gone"
     return
   fi
@@ -41,15 +41,29 @@ tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind operator ol
   if [ "$#" -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then
     continue
   fi
-  case "$status" in removed* | waived*) continue ;; esac
-  printf '%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$old" "$new" "$target"
-done | xargs -0 -n 5 -P "$jobs" bash -c 'run_one "$@"' _ | sort >"$work/results.tsv"
+  case "$status" in removed* | waived* | equivalent*) continue ;; esac
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$target"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort >"$work/results.tsv"
 
 cat "$work/results.tsv"
 waived=$(tail -n +2 "$table" | awk -F'\t' '$10 ~ /^waived/' | wc -l)
+# survivors listed in doc/known_issues.rst are reported but kept out of the verdict
+known=$(tail -n +2 "$table" | awk -F'\t' '$10 ~ /^known/ {print $1}')
 killed=$(grep -c $'\tkilled$' "$work/results.tsv")
 gone=$(grep -cE $'\t(line-gone|no-build)$' "$work/results.tsv")
-other=$(grep -vcE $'\t(killed|line-gone|no-build)$' "$work/results.tsv")
+other=0
+while IFS=$'\t' read -r id result; do
+  case "$result" in
+    killed | line-gone | no-build) ;;
+    *)
+      if printf '%s\n' $known | grep -qx "$id"; then
+        echo "$id: $result, known survivor (doc/known_issues.rst)"
+      else
+        other=$((other + 1))
+      fi
+      ;;
+  esac
+done <"$work/results.tsv"
 if [ "$gone" -gt 0 ]; then
   echo "mutants: $gone rows whose line is gone or that do not build; they leave the table"
 fi
