@@ -46,10 +46,129 @@ the figure, because its data file is complete. Its failure is reported by
 Cover points
 ------------
 
-The testbench contains no covergroup and no ``cover property`` yet, so
-``--coverage-user`` adds no point and the report prints ``user cover points:
-none in the build``. The cases of the test table in ``verification.rst`` are
-therefore checked by their own tests, not measured as cover points.
+The cover points of the test plan are ``cover property`` statements in
+``dv/tb/tb_cover.svh``, which ``tb_top.sv`` includes. They look at the ports
+of ``mpf_top`` and at the state of the testbench's own L2 and L2 TLB models,
+never inside the RTL. Every point is sampled at the rising edge of ``clk`` and
+disabled while ``rst_n`` is low, except the reset points. The point
+``reset_with_l2_req`` is sampled at the falling edge, because
+``m_l2_req_valid`` is low as soon as ``rst_n`` is low and the request that a
+reset removes is only visible in the half cycle before it.
+
+Under ``--coverage-user`` each point is one entry of the data file, named by
+its label. The report prints the hits of every point summed over all tests
+and fails the check for every point with no hit. The ``build/tb/`` build
+compiles the same file without ``--coverage-user``, where the points have no
+effect on a test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 60 14
+
+   * - Cover point
+     - Event
+     - Hits
+   * - ``same_cycle_raw``
+     - An older lane of a retire group writes an integer register other than
+       ``x0`` that a younger lane of the same group reads.
+     - 407216
+   * - ``four_loads_in_group``
+     - Four user-mode loads in one group, so two records leave and two are
+       dropped.
+     - 0
+   * - ``one_pc_two_loads``
+     - Two user-mode loads of one PC in one group.
+     - 837
+   * - ``switch_with_retire``
+     - ``s_ctx_switch`` with at least one retire lane valid.
+     - 5
+   * - ``switch_read_answered_late``
+     - An answer taken after a switch to a value read that the L2 accepted at
+       or before the switch.
+     - 10
+   * - ``flush_walk_in_flight``
+     - ``s_ctx_flush`` while a walk accepted by the L2 TLB is not yet
+       answered.
+     - 1
+   * - ``walk_fault``
+     - A walk answered with ``m_tlb_rsp_fault``.
+     - 566
+   * - ``walk_no_user``
+     - A walk answered without a fault and with ``m_tlb_rsp_u`` low.
+     - 6
+   * - ``l2_req_withdrawn``
+     - ``m_l2_req_valid`` falls without a transfer.
+     - 0
+   * - ``l2_req_stalled``
+     - ``m_l2_req_valid`` high and ``m_l2_req_ready`` low for 4 cycles in a
+       row.
+     - 1662
+   * - ``l2_rsp_error``
+     - An L2 answer taken with ``m_l2_rsp_error``.
+     - 20
+   * - ``l2_rsp_unmatched``
+     - An L2 answer taken that matches no live read (injected, or to a read
+       made before a reset).
+     - 65
+   * - ``issue_pf_l2``
+     - A prefetch to the L2 transferred.
+     - 50357
+   * - ``issue_pf_l1``
+     - A prefetch to the L1 transferred.
+     - 8676
+   * - ``issue_vread``
+     - A value read transferred.
+     - 9148
+   * - ``direct_page_cross``
+     - A direct candidate transferred in another page than its producer.
+     - 7938
+   * - ``apb_slverr``
+     - An APB access completed with ``PSLVERR``.
+     - 5
+   * - ``first_cycle_retire``
+     - A retire lane valid in the first cycle after reset.
+     - 2
+   * - ``first_cycle_switch``
+     - ``s_ctx_switch`` in the first cycle after reset.
+     - 1
+   * - ``first_cycle_flush``
+     - ``s_ctx_flush`` in the first cycle after reset.
+     - 1
+   * - ``first_cycle_feedback``
+     - ``s_fb_l1_valid`` or ``s_fb_l2_valid`` in the first cycle after reset.
+     - 1
+   * - ``first_cycle_l2_rsp``
+     - ``m_l2_rsp_valid`` in the first cycle after reset.
+     - 2
+   * - ``first_cycle_tlb_rsp``
+     - ``m_tlb_rsp_valid`` in the first cycle after reset.
+     - 1
+   * - ``first_cycle_apb``
+     - ``s_apb_psel`` (setup phase) in the first cycle after reset.
+     - 1
+   * - ``reset_with_l2_req``
+     - ``rst_n`` asserted while ``m_l2_req_valid`` is high.
+     - 0
+
+A request counts as a direct candidate crossing a page when it is a prefetch
+to the L1 with a link ``pf_id`` and its physical page differs from that of
+the last retired user load whose PC hash has the link index of the
+``pf_id``. The last answer of a walk or value read is the testbench's own
+record, so an injected answer and an answer to a request made before a reset
+are told apart from real ones without looking at the RTL. Stalls are counted
+once per cycle from the fourth, so one long stall adds many hits.
+
+Three points are never hit by the current tests, so ``make coverage`` exits
+non-zero until tests for them are added:
+
+* ``four_loads_in_group``: no test packs four user loads into one group. The
+  ``dropped_producer`` test drops records with three loads per group.
+* ``l2_req_withdrawn``: no switch or flush has met a request waiting in the
+  output queue. ``DROP_WITHDRAW`` is 0 in every test that reads the
+  counters (all but ``apb_regs``).
+* ``reset_with_l2_req``: the reset of ``reset_traffic`` comes while value
+  reads are outstanding at the L2, but not while a request is waiting on
+  ``m_l2_req``.
 
 Exclusions
 ----------

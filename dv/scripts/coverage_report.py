@@ -198,8 +198,14 @@ def main():
                     handle.write(f"{name}:{item}: {source[name][line - 1].strip()}\n")
         print(f"missed lines and branches: {args.annotate}")
 
+    # user points in source order, named by their label
+    user_points = sorted(user.items(), key=lambda item: (item[0][0], int(item[0][1] or 0)))
     hit_user = sum(1 for count in user.values() if count)
     if user:
+        print()
+        print(f"{'cover point':34} {'hits':>10}")
+        for (file_name, line, name), count in user_points:
+            print(f"{name or f'{file_name}:{line}':34} {count:10}")
         print(f"user cover points: {hit_user} of {len(user)} hit")
     else:
         print("user cover points: none in the build")
@@ -212,8 +218,10 @@ def main():
     if args.expect and args.found < args.expect:
         print(f"coverage: data missing for {args.expect - args.found} of {args.expect} tests")
         status = 1
-    if user and hit_user < len(user):
-        status = 1
+    for (file_name, line, name), count in user_points:
+        if not count:
+            print(f"coverage: cover point {name} ({file_name}:{line}) never hit")
+            status = 1
     if total < args.target:
         status = 1
     print(f"coverage: {total:.1f}% of RTL lines and branches (target {args.target:g}%)")
