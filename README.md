@@ -75,7 +75,7 @@ The test command, which CI runs after installing its packages with
 `.ci/run`, is:
 
 ```
-make lint elab test
+make lint elab test coverage formal mutants
 ```
 
 | Target | What it does |
@@ -84,8 +84,11 @@ make lint elab test
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | Unit tests and top-level tests, closing with `N passed, N failed` |
 | `make traces` | Builds the kernels and synthetic retire traces into `build/traces/` |
-| `make synth` | Synthesis and slow-corner timing on ASAP7 (outside CI) |
-| `make mutants` | Deliberate one-line RTL faults run against their tests |
+| `make coverage` | Line, branch and cover-point coverage of the top-level tests |
+| `make formal` | SymbiYosys proofs of the queues and the recent-line filter, and their SVA run in Verilator |
+| `make mutants` | Deliberate one-line RTL faults (test bugs applied to copies) run against their tests |
+| `make synth`, `make synth-unit UNIT=<unit>` | Synthesis and slow-corner timing on ASAP7 (outside CI) |
+| `make pnr` | The stock OpenROAD flow unit by unit, because the whole block is far above 40,000 cells (outside CI, see `doc/synthesis.rst`) |
 
 The kernels are built with `gcc-riscv64-unknown-elf`. Spike is not packaged
 on the build machines, so the nearest served package, qemu-user's
@@ -94,11 +97,20 @@ retire trace (`doc/traces.rst`).
 
 ## Results
 
-Only measured figures are listed, each with the make target that measured it.
+Only measured figures are listed, each with the make target that measured
+it. The kernel figures are from one run of each kernel trace at two loads per
+cycle.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Retire stalls | zero, ever | zero by construction (the retire tap has no ready) | structural |
+| Retire stalls | zero, ever | zero: the retire tap has no ready signal | structural |
+| Training drops at two loads per cycle | zero on the team's kernels | 0 on each of spmv, list, tree, hash, isort, stride | `make test-top-kernel_<name>` |
+| Direct-path latency on a micro-TLB hit | 6 cycles or fewer | 6 cycles | `make test-top-latency` |
+| Coverage of the unlimited model's link set | at least 85% | spmv 100.0%, list 100.0%, tree 93.1%, hash 100.0%, isort 100.0% (stride has no links) | `make test-top-kernel_<name>` |
+| Noise after 10,000 loads of random values | under 1 prefetch per 1,000 loads | 0 prefetches | `make test-top-noise` |
+| RTL line and branch coverage | 90% | 98.1% | `make coverage` |
+| Formal proofs | pass | 5 proofs and their SVA run pass (depths in `doc/formal.rst`) | `make formal` |
+| Timing at 400 MHz, slow corner, before placement | no negative slack | stride +364 ps, chase +530 ps, xlat +542 ps, acc +933 ps, regs +1394 ps; dep, link, req and the whole design not finished | `make synth-unit UNIT=<unit>` |
 
 Known issues, missed targets and features not yet built are in
 `doc/known_issues.rst`.
