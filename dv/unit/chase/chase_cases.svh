@@ -681,6 +681,103 @@ task automatic case_timeout_reuse();
   check(cnt[`MPF_CNT_DROP_TIMEOUT] == 1, "timeout reuse: one timeout");
 endtask
 
+typedef struct {
+  logic [1:0]  kind;
+  logic [8:0]  index;
+  logic [63:0] va;
+} step_t;
+
+task automatic case_runahead_dup();
+  slots_t slots = one_slot(48'h0);
+  slots_t self_slots = one_slot(48'h0);
+  req_state_t st;
+  expect_t e;
+  step_t steps[$];
+  logic [1:0] want_kind[$];
+  logic [8:0] want_index[$];
+  int want_notes[8];
+  logic [63:0] a = 64'h0000_2100_0040;
+  logic [63:0] p = 64'h0000_2200_0080;
+  logic [63:0] q = 64'h0000_2300_00c0;
+  logic [63:0] bad = 64'h0000_2400_0000;
+  logic [49:0] error_line = bad[55:6];
+  bit events_same;
+  bit notes_same;
+  int stray;
+  start(8);
+  mem[a] = p;
+  mem[a+8] = q + 8;
+  mem[bad] = 64'h0000_2500_0000;
+  self_slots.self_link = 4'b0001;
+
+  // a word, then reads of lines the filter holds but the value buffer does not
+  steps.push_back('{`MPF_ALLOC_RUNAHEAD, 9'h0d0, a});
+  steps.push_back('{`MPF_ALLOC_RUNAHEAD, 9'h0d1, p});
+  steps.push_back('{`MPF_ALLOC_RUNAHEAD, 9'h0d2, a + 8});
+  steps.push_back('{`MPF_ALLOC_RUNAHEAD, 9'h0d3, 64'h0000_0000_0000_0100});
+  steps.push_back('{`MPF_ALLOC_RUNAHEAD, 9'h0d4, bad});
+  steps.push_back('{`MPF_ALLOC_HOP, 9'h0d5, p + 8});
+  steps.push_back('{`MPF_ALLOC_RUNAHEAD, 9'h0d6, q});
+
+  // reference events and notices
+  e.note = -1;
+  for (int k = 0; k < 8; k++) want_notes[k] = 0;
+  foreach (steps[s]) begin
+    int note;
+    int first;
+    bit has_next;
+    logic [63:0] next_va;
+    logic next_ok;
+    bit hop = steps[s].kind == `MPF_ALLOC_HOP;
+    note  = ref_read(steps[s].va, 1'b1, error_line, st);
+    first = e.cands.size();
+    if (note < 0) begin
+      ref_candidates(ref_value(mem_word(steps[s].va), steps[s].va[2:0], 3'd3),
+                     hop ? self_slots : slots, steps[s].index, hop, e, has_next, next_va, next_ok);
+      for (int k = first; k < e.cands.size(); k++) ref_prefetch(e.cands[k], st);
+    end else begin
+      want_notes[note]++;
+    end
+    if (!hop && note < 0) begin
+      want_kind.push_back(`MPF_CEVT_WORD);
+      want_index.push_back(steps[s].index);
+    end
+    if (!hop && note == `MPF_NOTE_DUP) begin
+      want_kind.push_back(`MPF_CEVT_DUP);
+      want_index.push_back(steps[s].index);
+    end
+  end
+
+  l2_error_line = error_line;
+  foreach (steps[s]) begin
+    allocate(s % 2, steps[s].kind, steps[s].index, ctx_gen, steps[s].va, 3'd3,
+             steps[s].kind == `MPF_ALLOC_HOP ? self_slots : slots);
+    idle(1);
+    idle(80);
+  end
+
+  events_same = event_kind_log.size() == want_kind.size();
+  foreach (want_kind[k]) begin
+    if (events_same && (event_kind_log[k] != want_kind[k] || event_index_log[k] != want_index[k]))
+      events_same = 0;
+  end
+  check(want_notes[`MPF_NOTE_DUP] == 3 && want_kind.size() == 4,
+        "dup: reference has three duplicates and four events");
+  check(events_same, $sformatf(
+        "dup: events in order, index and kind (%0d of %0d)", event_kind_log.size(), want_kind.size()
+        ));
+  check(count_events(`MPF_CEVT_DUP, 9'h0d1) == 1 && count_events(`MPF_CEVT_DUP, 9'h0d6) == 1,
+        "dup: CEVT_DUP for each run-ahead read dropped as a duplicate");
+  stray = 0;
+  for (int k = 3; k <= 5; k++) stray += count_events(`MPF_CEVT_DUP, 9'h0d0 + 9'(k));
+  check(stray == 0, "dup: no CEVT_DUP for NULL, L2_ERR or a hop entry");
+  notes_same = note_log.size() == want_notes.sum();
+  foreach (want_notes[k]) if (count_notes(3'(k)) != want_notes[k]) notes_same = 0;
+  check(notes_same, "dup: DUP, NULL and L2_ERR notices");
+  check(same_cands(cand_log, e.cands), "dup: candidates of the words");
+  check(live_hops(9'h0d5, 0) == 0 && cnt[`MPF_CNT_DROP_TIMEOUT] == 0, "dup: every entry freed");
+endtask
+
 task automatic run_cases();
   $display("case list_walk");
   case_list_walk();
@@ -710,4 +807,6 @@ task automatic run_cases();
   case_reset_mid_traffic();
   $display("case random_runahead");
   case_random_runahead();
+  $display("case runahead_dup");
+  case_runahead_dup();
 endtask

@@ -126,3 +126,35 @@ function automatic expect_t ref_hop_chain(input logic [63:0] va0, input logic [2
   end
   return e;
 endfunction
+
+// recent-line filter and value buffer of the request unit, for reads made one at a time
+typedef struct {
+  logic [49:0] filter[$];
+  logic [49:0] vbuf[$];
+} req_state_t;
+
+function automatic bit has_line(input logic [49:0] lines[$], input logic [49:0] line);
+  foreach (lines[k]) if (lines[k] == line) return 1;
+  return 0;
+endfunction
+
+// outcome of one value read, -1 for a word
+function automatic int ref_read(input logic [63:0] va, input logic ok,
+                                input logic [49:0] error_line, ref req_state_t st);
+  logic [49:0] line = va[55:6];
+  if (!canonical(va, ok)) return `MPF_NOTE_NONCANON;
+  if (va[47:12] == '0) return `MPF_NOTE_NULL;
+  if (has_line(st.vbuf, line)) return -1;
+  if (has_line(st.filter, line)) return `MPF_NOTE_DUP;
+  st.filter.push_back(line);
+  if (line == error_line) return `MPF_NOTE_L2_ERR;
+  st.vbuf.push_back(line);
+  if (st.vbuf.size() > 4) void'(st.vbuf.pop_front());
+  return -1;
+endfunction
+
+// prefetch candidates enter the filter as well
+function automatic void ref_prefetch(input cand_t cand, ref req_state_t st);
+  if (canonical(cand.va, cand.ok) && cand.va[47:12] != '0 && !has_line(st.filter, cand.va[55:6]))
+    st.filter.push_back(cand.va[55:6]);
+endfunction

@@ -841,6 +841,73 @@ static int test_context_switch(Bench &bench) {
   return c.fails;
 }
 
+static int test_ob_expire(Bench &bench) {
+  Check c{"full observation buffer"};
+  Config cfg = base_config();
+  bench.reset(cfg);
+  Model m;
+  m.cfg = cfg;
+  Program p;
+  auto producer_hash = [](int i) { return uint16_t(0x2400 + 0x13 * i); };
+  auto consumer_hash = [](int i) { return uint16_t(0x61c0 + i); };
+  auto consumer_va = [](int i) { return uint64_t(0x500000 + 0x40 * i); };
+  uint16_t stamp[24];
+
+  // sixteen observations of producers that do not retire again yet
+  for (int i = 0; i < 16; i++) {
+    stamp[i] = p.next_stamp();
+    p.consumer(consumer_hash(i), consumer_va(i), producer_hash(i), stamp[i]);
+  }
+  p.cycle();
+
+  // a replacement moves observation 5 to the young end and expires nothing
+  p.consumer(consumer_hash(5), consumer_va(5) + 8, producer_hash(5), stamp[5]);
+  p.cycle();
+
+  // two pushes per cycle into the full buffer
+  for (int i = 16; i < 22; i++) {
+    stamp[i] = p.next_stamp();
+    p.consumer(consumer_hash(i), consumer_va(i), producer_hash(i), stamp[i]);
+  }
+  p.cycle();
+
+  // one push on lane 1 only, then one on lane 0 only
+  Record plain;
+  plain.hash = 0x61f0;
+  plain.va = 0x580000;
+  plain.stamp = p.next_stamp();
+  p.add(plain);
+  stamp[22] = p.next_stamp();
+  p.consumer(consumer_hash(22), consumer_va(22), producer_hash(22), stamp[22]);
+  p.cycle();
+  stamp[23] = p.next_stamp();
+  p.consumer(consumer_hash(23), consumer_va(23), producer_hash(23), stamp[23]);
+  p.cycle();
+  p.gap(4);
+
+  // a producer whose observation is left allocates, and its next instance hits and probes
+  for (int round = 0; round < 2; round++)
+    for (int i = 0; i < 24; i++) {
+      p.producer(producer_hash(i), 0x700000 + 0x100000 * round + 0x40 * i, 0x1000 + i);
+      p.gap(2);
+    }
+  feed(m, p);
+  bench.run(p);
+  compare(c, bench, m);
+
+  std::set<int> kept;
+  for (int b = 0; b < 2; b++)
+    for (auto &x : bench.got[b].probe) kept.insert(x.index);
+  std::set<int> want;
+  for (int b = 0; b < 2; b++)
+    for (auto &x : m.out[b].probe) want.insert(x.index);
+  c.expect(kept == want, "surviving producers", kept.size(), want.size());
+  c.expect(m.cnt.expire == 8 && want.size() == 16 && want.count(producer_hash(5) & 511) == 1 &&
+               want.count(producer_hash(8) & 511) == 0,
+           "reference expiry", m.cnt.expire, 8);
+  return c.fails;
+}
+
 struct Producer {
   uint16_t hash;
   bool self;
@@ -985,6 +1052,7 @@ int main(int argc, char **argv) {
       {"hysteresis", test_hysteresis},   {"flip", test_flip},
       {"runahead", test_runahead},       {"hop", test_hop},
       {"context_switch", test_context_switch}, {"random", test_random},
+      {"ob_expire", test_ob_expire},
   };
   int passed = 0, failed = 0;
   for (auto &t : tests) {
