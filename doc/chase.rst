@@ -360,3 +360,8 @@ from a reference of the chase rules in ``chase_ref.svh``. The script prints
        ``alpha`` and ``beta`` and a random ``m_l2_req_ready``: every entry
        gets exactly one word or notice, every candidate matches the reference,
        nothing times out.
+   * - Run-ahead duplicate
+     - Run-ahead reads of lines already in the recent-line filter get a
+       ``DUP`` notice and a ``CEVT_DUP`` event for their producer, in order
+       with the ``CEVT_WORD`` events. ``NULL`` and ``L2_ERR`` notices and
+       hop entries give no ``CEVT_DUP``.

@@ -470,7 +470,11 @@ with ``N passed, N failed``.
        records, late consumers, FP consumers, noise and betas near
        ``±2^47``. Direct candidates must equal the reference stream less
        exactly the counted buffer drops
+   * - ob_expire
+     - Sixteen observations of silent producers fill the OB, then one and two
+       pushes per cycle expire the oldest. The ``DROP_OB_EXPIRE`` total and
+       the surviving producers match the reference
 
-The reference does not model cycles, so the cases keep the OB below 16 live
-observations and, except where stated, the bank queues short. All 12 cases
-pass on this version, with the checker bound.
+The reference does not model cycles, so apart from ``ob_expire`` the cases
+keep the OB below 16 live observations and, except where stated, the bank
+queues short. All 13 cases pass on this version, with the checker bound.
