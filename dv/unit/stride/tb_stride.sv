@@ -24,6 +24,7 @@ module tb_stride #(
     int mode;
     bit has_truth;
     longint truth;
+    bit drop;
   } rec_t;
 
   typedef struct {
@@ -200,6 +201,7 @@ module tb_stride #(
     r.mode = MODE_NONE;
     r.has_truth = 1'b0;
     r.truth = 0;
+    r.drop = 1'b0;
     return r;
   endfunction
 
@@ -224,6 +226,7 @@ module tb_stride #(
     r.mode = mode;
     r.has_truth = has_truth;
     r.truth = truth;
+    r.drop = 1'b0;
     return r;
   endfunction
 
@@ -290,6 +293,7 @@ module tb_stride #(
     cyc_t c;
     int   drops;
     int   nvalid;
+    int   named;
     c = hist[(cycle+HIST-2)%HIST];
     hist[(cycle+HIST-2)%HIST] = idle();
 
@@ -315,18 +319,25 @@ module tb_stride #(
       cand_drops += m_cnt_inc[`MPF_CNT_DROP_QUEUE_STRIDE*W+:W];
       record_drops += drops;
       nvalid = 0;
-      for (int i = 0; i < REC; i++) nvalid += c.rec[i].valid;
+      named  = 0;
+      for (int i = 0; i < REC; i++) begin
+        nvalid += c.rec[i].valid;
+        named += c.rec[i].valid && c.rec[i].drop;
+      end
       if (drops > nvalid) fail("more drops than records");
+      if (named != 0 && drops != named)
+        fail($sformatf("%0d records dropped, expected %0d", drops, named));
       for (int i = 0; i < REC; i++) begin
         if (m_verdict_valid[i] !== c.rec[i].valid) fail($sformatf("verdict valid lane %0d", i));
       end
       // an ambiguous single drop of two different entries takes both out of the check
-      if (drops == 1 && nvalid == 2) begin
+      if (drops == 1 && nvalid == 2 && named == 0) begin
         ref_unsynced[c.rec[0].hash] = 1'b1;
         ref_unsynced[c.rec[1].hash] = 1'b1;
       end
       for (int i = 0; i < REC; i++) begin
-        if (c.rec[i].valid) check_verdict(c.rec[i], i, drops == nvalid);
+        if (c.rec[i].valid)
+          check_verdict(c.rec[i], i, (named != 0) ? c.rec[i].drop : drops == nvalid);
       end
       if (inst_seen) check_state(inst_seen_slot, "install");
       for (int l = 0; l < REC; l++) begin
@@ -761,6 +772,7 @@ module tb_stride #(
 
     test_four_cycle_burst();
     test_evicting_burst();
+    test_full_set_victim();
 
     // one cycle more than the miss entries absorb
     begin_test("five cycles of two misses on new pcs");
@@ -820,6 +832,50 @@ module tb_stride #(
     repeat (8) stim.push_back(idle());
     rotate(0, 8, 400, 2, 1, MODE_EXACT);
     end_test("four cycles of two misses on new pcs, records held", burst_drops(MSHRS, 4), 300);
+  endtask
+
+  // From reset no slot is valid, so a miss to a set with four slots filling
+  // has no victim and is dropped. The other lane's set decides nothing for lane 0.
+  task automatic test_full_set_victim();
+    cyc_t c;
+    begin_test("full set on lane 0, free set on lane 1");
+    ctrl_d = 5'd2;
+    make_pcs(6, 0, 0, 16);
+    for (int i = 0; i < 6; i++) pc_hash[i] = hash_of(1000 + i, (i == 4) ? 13 : 12);
+    c = idle();
+    c.rec[0] = pc_next(0, MODE_EXACT);
+    c.rec[1] = pc_next(1, MODE_EXACT);
+    stim.push_back(c);
+    c.rec[0] = pc_next(2, MODE_EXACT);
+    c.rec[1] = pc_next(3, MODE_EXACT);
+    stim.push_back(c);
+    c.rec[0] = pc_next(5, MODE_EXACT);
+    c.rec[0].drop = 1'b1;
+    c.rec[1] = pc_next(4, MODE_EXACT);
+    stim.push_back(c);
+    repeat (8) stim.push_back(idle());
+    rotate(0, 5, 400, 2, 1, MODE_EXACT);
+    end_test("full set on lane 0, free set on lane 1", 1, 300);
+
+    begin_test("set full for lane 1 only, lane 0 takes an empty slot");
+    ctrl_d = 5'd2;
+    make_pcs(5, 0, 0, 16);
+    for (int i = 0; i < 5; i++) pc_hash[i] = hash_of(1100 + i, 12);
+    c = idle();
+    c.rec[0] = pc_next(0, MODE_EXACT);
+    c.rec[1] = pc_next(1, MODE_EXACT);
+    stim.push_back(c);
+    c = idle();
+    c.rec[0] = pc_next(2, MODE_EXACT);
+    stim.push_back(c);
+    // lane 1 counts lane 0's miss as the fourth slot of the set
+    c.rec[0] = pc_next(3, MODE_EXACT);
+    c.rec[1] = pc_next(4, MODE_EXACT);
+    c.rec[1].drop = 1'b1;
+    stim.push_back(c);
+    repeat (8) stim.push_back(idle());
+    rotate(0, 4, 400, 2, 1, MODE_EXACT);
+    end_test("set full for lane 1 only, lane 0 takes an empty slot", 1, 300);
   endtask
 
   // sixteen valid slots first, so every miss of the burst evicts
