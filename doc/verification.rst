@@ -320,6 +320,28 @@ Tests
    * - ``apb_regs``
      - Reset values, clamping of ``LIMITS``, ``PSLVERR`` on writes to
        read-only and unmapped addresses, counting and ``CNT_CLEAR``.
+   * - ``four_loads``
+     - Groups of four user loads, groups of three, and groups with a
+       supervisor load in lane 0. The load feeding one consumer is the second
+       user load of its group in odd iterations and the fourth in even ones.
+       ``LOADS``, ``RECORDS`` and ``DROP_RECORD`` equal the hand count,
+       ``DROP_OB_PURGE`` equals the model, and ``OBS_RECOGNIZED`` exceeds what
+       the lane-0 producer alone can reach, which needs the dropped loads'
+       register writes.
+   * - ``withdraw``
+     - A prefetch and a value read wait at ``m_l2_req`` with ready low when a
+       switch comes, then 18 switches and 18 flushes each meet one stalled
+       value read of a hop chase. ``m_l2_req_valid`` falls at every event,
+       ``DROP_WITHDRAW`` rises by 2, then by 1 per switch, and a flush counts
+       ``DROP_TLB_STALE`` instead. No line from before an event issues after
+       it, every walk after an event issues value reads, and no chase times
+       out after the flushes. ``DROP_ORT_FULL`` is 0.
+   * - ``reset_request``
+     - Reset while a prefetch waits at ``m_l2_req`` with ready low and a value
+       read is outstanding at the L2. Outputs are low in reset, loads and an
+       APB read in the first cycle after it are taken, the old answer is
+       counted as unmatched, no line from before the reset issues, and a new
+       link trains and prefetches.
    * - ``kernel_*``
      - SpMV, list, tree, hash, index sort and dense stride traces. Training
        drops (``DROP_RECORD``, ``DROP_LINK_QUEUE``, ``DROP_STRIDE_QUEUE``,

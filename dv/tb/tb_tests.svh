@@ -707,6 +707,361 @@ task automatic test_apb_regs();
   expect_eq("LOADS after clear", longint'(data), 0);
 endtask
 
+// four user loads in a group
+
+longint four_load_groups = 0;
+
+always @(posedge clk) if (rst_n && group_user_loads() == 4) four_load_groups++;
+
+task automatic test_four_loads();
+  int count = 64;
+  int user_loads = 0;
+  int dropped = 0;
+  longint unsigned r_value = 0;
+  longint unsigned pool_r = PoolBase + 64'h8_0000;
+  start();
+  configure(CtrlDirectOnly);
+  map_region(1, IndexBase, 64'ha000);
+  map_region(1, TargetBase, 64'h9000);
+  map_region(1, PoolBase, 64'h8_0000 + longint'(count) * 64'h400 + 64'h1000);
+  for (int r = 10; r <= 16; r++) push_insn(CodeBase - 64'h40 + 4 * r, op_lui(r, 0));
+  pack_loads = 4;
+
+  // P (x5) feeds C, S (x21) feeds D, R (x20) feeds E. S is the second user load of odd
+  // iterations and the fourth of even ones, R is the second user load every fourth iteration.
+  for (int i = 0; i < count; i++) begin
+    int mode = i % 4;
+    longint unsigned index = longint'(rnd(4096));
+    longint unsigned s_value = PoolBase + 64'h400 * longint'(i) + 64'h40 * longint'(rnd(8));
+    longint unsigned r_next = pool_r + 64'h400 * longint'(i) + 64'h40 * longint'(rnd(8));
+    bit [31:0] load_p = op_ld(5, 10, 0);
+    bit [31:0] load_q = op_ld(8, 15, 0);
+    bit [31:0] load_r = op_ld(20, 14, 0);
+    bit [31:0] load_s = op_ld(21, 13, 0);
+    longint unsigned va_p = IndexBase + 8 * i;
+    longint unsigned va_q = IndexBase + 64'h2000 + 8 * i;
+    longint unsigned va_r = IndexBase + 64'h4000 + 8 * i;
+    longint unsigned va_s = IndexBase + 64'h6000 + 8 * i;
+
+    push_break();
+    case (mode)
+      0: begin
+        push_insn(CodeBase, load_p, 2'b00, va_p, index);
+        push_insn(CodeBase + 4, load_q, 2'b00, va_q, rnd64());
+        push_insn(CodeBase + 8, load_r, 2'b00, va_r, r_next);
+        push_insn(CodeBase + 12, load_s, 2'b00, va_s, s_value);
+        r_value = r_next;
+        user_loads += 4;
+        dropped += 2;
+      end
+      1: begin
+        push_insn(CodeBase, load_p, 2'b00, va_p, index);
+        push_insn(CodeBase + 12, load_s, 2'b00, va_s, s_value);
+        push_insn(CodeBase + 8, load_r, 2'b00, va_r, r_next);
+        r_value = r_next;
+        user_loads += 3;
+        dropped += 1;
+      end
+      2: begin
+        push_insn(CodeBase, load_p, 2'b00, va_p, index);
+        push_insn(CodeBase + 8, load_r, 2'b00, va_r, r_next);
+        push_insn(CodeBase + 4, load_q, 2'b00, va_q, rnd64());
+        push_insn(CodeBase + 12, load_s, 2'b00, va_s, s_value);
+        r_value = r_next;
+        user_loads += 4;
+        dropped += 2;
+      end
+      default: begin
+        // a supervisor load in lane 0 takes no record, so lanes 1 and 2 are the two oldest
+        push_insn(CodeBase + 16, op_ld(24, 16, 0), 2'b01, IndexBase + 64'h8000 + 8 * i, rnd64());
+        push_insn(CodeBase, load_p, 2'b00, va_p, index);
+        push_insn(CodeBase + 12, load_s, 2'b00, va_s, s_value);
+        push_insn(CodeBase + 8, load_r, 2'b00, va_r, r_next);
+        r_value = r_next;
+        user_loads += 3;
+        dropped += 1;
+      end
+    endcase
+    push_break();
+
+    push_insn(CodeBase + 20, op_slli(6, 5, 3));
+    push_insn(CodeBase + 24, op_add(6, 6, 11));
+    push_insn(CodeBase + 28, op_ld(7, 6, 0), 2'b00, TargetBase + (index << 3), rnd64());
+    push_insn(CodeBase + 32, op_addi(22, 21, 16));
+    push_insn(CodeBase + 36, op_ld(23, 22, 0), 2'b00, s_value + 16, rnd64());
+    push_insn(CodeBase + 40, op_ld(25, 20, 8), 2'b00, r_value + 8, rnd64());
+    user_loads += 3;
+    push_break();
+    push_idle(3);
+  end
+  check_end();
+  pack_loads = 2;
+
+  expect_eq("four-load groups seen at the tap", four_load_groups, count / 2);
+  expect_eq("LOADS against hand count", counter_value[`MPF_CNT_LOADS], user_loads);
+  expect_eq("DROP_RECORD against hand count", counter_value[`MPF_CNT_DROP_RECORD], dropped);
+  expect_eq("RECORDS against hand count", counter_value[`MPF_CNT_RECORDS], user_loads - dropped);
+  expect_eq("DROP_OB_PURGE", counter_value[`MPF_CNT_DROP_OB_PURGE], mpf_model_counter(
+            `MPF_CNT_DROP_OB_PURGE));
+  // every observation naming a dropped S instance is purged at the next S op
+  expect_ge("model DROP_OB_PURGE", mpf_model_counter(`MPF_CNT_DROP_OB_PURGE), count / 2 - 2);
+  // P alone can be recognized at most once per iteration
+  expect_ge("OBS_RECOGNIZED beyond the P link", counter_value[`MPF_CNT_OBS_RECOGNIZED], count + 8);
+  expect_ge("direct prefetches", issued[`MPF_REQ_PF_L1], count);
+endtask
+
+// output queue withdrawal
+
+localparam int CtrlHopOnly = CtrlEn | CtrlHop;
+localparam int SegmentNodes = 24;
+localparam int SegmentSteps = 12;
+localparam longint unsigned PointerBase = 64'h0000_0010_c000_0000;
+localparam longint unsigned ListCode = CodeBase + 64'h400;
+
+task automatic counter_now(int index, output longint value);
+  bit [31:0] data;
+  apb_read_ok(12'(`MPF_REG_CNT_BASE + 4 * index), data);
+  value = longint'(data);
+endtask
+
+function automatic void list_copy(int from_asid, int to_asid, longint unsigned base);
+  map_region(to_asid, base, longint'(list_node.size()) * 256 + 4096);
+  foreach (list_node[i]) begin
+    poke(to_asid, list_node[i], peek(from_asid, list_node[i]));
+    poke(to_asid, list_node[i] + 8, peek(from_asid, list_node[i] + 8));
+  end
+endfunction
+
+// The lui makes x10 not load-dependent, so a walk can start anywhere in the list and the
+// producer's first op predicts without an observation.
+function automatic void list_steps(int asid, int first, int steps, int idle, bit restart = 1'b1);
+  if (restart) push_insn(ListCode - 4, op_lui(10, 0));
+  for (int i = first; i < first + steps; i++) begin
+    longint unsigned node = list_node[i];
+    push_insn(ListCode, op_ld(11, 10, 8), 2'b00, node + 8, peek(asid, node + 8));
+    push_insn(ListCode + 4, op_ld(10, 10, 0), 2'b00, node, peek(asid, node));
+    push_insn(ListCode + 8, op_bne(10, 0));
+    push_idle(idle);
+  end
+endfunction
+
+function automatic longint unsigned pointer_step(int i);
+  longint unsigned pointer = PointerBase + 64'h400 * longint'(i) + 64'h40 * longint'(rnd(8));
+  push_insn(CodeBase, op_ld(5, 12, 0), 2'b00, IndexBase + 8 * i, pointer);
+  push_insn(CodeBase + 4, op_addi(6, 5, 16));
+  push_insn(CodeBase + 8, op_ld(7, 6, 0), 2'b00, pointer + 16, rnd64());
+  return pointer;
+endfunction
+
+task automatic wait_request(int limit, output bit seen);
+  seen = 1'b0;
+  for (int i = 0; i < limit && !seen; i++) begin
+    tick();
+    seen = m_l2_req_valid && rst_n;
+  end
+endtask
+
+// Walks a fresh segment with the L2 ready, then stalls the producer's next value read at
+// m_l2_req. Returns the value reads issued by the segment.
+task automatic stall_value_read(int asid, int segment, output longint reads, output bit stalled);
+  longint reads_before = issued[`MPF_REQ_VREAD];
+  bit seen;
+  list_steps(asid, segment * SegmentNodes, SegmentSteps, 20);
+  wait_retired();
+  tick(60);
+  reads = issued[`MPF_REQ_VREAD] - reads_before;
+  l2_hold = 1'b1;
+  list_steps(asid, segment * SegmentNodes + SegmentSteps, 1, 0, 1'b0);
+  wait_request(200, seen);
+  // accepted reads are answered while the head waits
+  tick(60);
+  stalled = m_l2_req_valid && m_l2_req_type == `MPF_REQ_VREAD;
+endtask
+
+longint unsigned old_lines[$];
+
+task automatic watch_old_lines(int cycles);
+  repeat (cycles) begin
+    tick();
+    if (rst_n && m_l2_req_valid && m_l2_req_ready)
+      foreach (old_lines[i])
+      if (longint'(m_l2_req_line) == old_lines[i])
+        fail($sformatf("line 0x%0h from before the event issued after it", m_l2_req_line));
+  end
+endtask
+
+task automatic context_event(bit flush, int asid, output longint withdrawn, output longint tlb_stale);
+  longint withdraw_before, stale_before, withdraw_after, stale_after;
+  longint seen_before = withdrawals;
+  counter_now(`MPF_CNT_DROP_WITHDRAW, withdraw_before);
+  counter_now(`MPF_CNT_DROP_TLB_STALE, stale_before);
+  old_lines.delete();
+  if (m_l2_req_valid) old_lines.push_back(longint'(m_l2_req_line));
+  if (flush) push_flush();
+  else push_switch(asid);
+  wait_retired();
+  tick(10);
+  if (withdrawals == seen_before) fail("m_l2_req_valid did not fall at the event");
+  if (m_l2_req_valid) fail("request valid with the old queue withdrawn and nothing retired");
+  l2_hold = 1'b0;
+  watch_old_lines(40);
+  counter_now(`MPF_CNT_DROP_WITHDRAW, withdraw_after);
+  counter_now(`MPF_CNT_DROP_TLB_STALE, stale_after);
+  withdrawn = withdraw_after - withdraw_before;
+  tlb_stale = stale_after - stale_before;
+endtask
+
+task automatic test_withdraw();
+  int rounds = 18;
+  int segment = 0;
+  int asid = 1;
+  longint withdrawn, tlb_stale, reads, timeouts;
+  bit stalled, seen;
+  start(1);
+  configure(CtrlDirectOnly | CtrlHop, 4, 16, 4);
+  list_build(1, SegmentNodes * (2 * rounds + 4), 1'b0);
+  list_copy(1, 2, PoolBase);
+  map_region(1, IndexBase, 64'h1000);
+  map_region(1, PointerBase, 64'h10000);
+  push_insn(CodeBase - 4, op_lui(12, 0));
+
+  // prefetch and value read waiting together
+  for (int i = 0; i < 16; i++) begin
+    void'(pointer_step(i));
+    push_idle(4);
+  end
+  list_steps(1, 0, SegmentSteps, 20);
+  wait_retired();
+  tick(60);
+  if (issued[`MPF_REQ_VREAD] == 0) fail("no value read before the stall");
+  l2_hold = 1'b1;
+  list_steps(1, SegmentSteps, 1, 0, 1'b0);
+  void'(pointer_step(16));
+  wait_request(200, seen);
+  if (!seen) fail("nothing waiting at m_l2_req");
+  tick(60);
+  context_event(1'b0, 2, withdrawn, tlb_stale);
+  expect_eq("DROP_WITHDRAW with a full output queue", withdrawn, `MPF_OUTQ_DEPTH);
+  segment = 1;
+  asid = 2;
+
+  // switches with a value read waiting, more than the read table holds
+  configure(CtrlHopOnly, 4, 16, 4);
+  for (int round = 0; round < rounds; round++) begin
+    stall_value_read(asid, segment, reads, stalled);
+    if (reads == 0) fail($sformatf("switch round %0d: no value read in ASID %0d", round, asid));
+    if (!stalled) fail($sformatf("switch round %0d: no value read waiting", round));
+    asid = 3 - asid;
+    context_event(1'b0, asid, withdrawn, tlb_stale);
+    expect_eq("DROP_WITHDRAW of one stalled read", withdrawn, 1);
+    segment++;
+  end
+
+  // flushes with a value read waiting, whose chain must end
+  for (int round = 0; round < rounds; round++) begin
+    stall_value_read(asid, segment, reads, stalled);
+    if (reads == 0) fail($sformatf("flush round %0d: no value read", round));
+    if (!stalled) fail($sformatf("flush round %0d: no value read waiting", round));
+    context_event(1'b1, asid, withdrawn, tlb_stale);
+    expect_eq("DROP_WITHDRAW at a flush", withdrawn, 0);
+    expect_eq("DROP_TLB_STALE of one stalled read", tlb_stale, 1);
+    segment++;
+  end
+
+  // A chase left waiting on the withdrawn read would time out here. The last walk parks its
+  // chase at the end of the test, so its timeout is not counted.
+  tick(2 * `MPF_CHASE_TIMEOUT);
+  counter_now(`MPF_CNT_DROP_TIMEOUT, timeouts);
+  expect_eq("DROP_TIMEOUT after the flushes", timeouts, 0);
+
+  // value reads still issue
+  reads = issued[`MPF_REQ_VREAD];
+  list_steps(asid, segment * SegmentNodes, SegmentSteps, 20);
+  check_end();
+  expect_ge("value reads after the last flush", issued[`MPF_REQ_VREAD] - reads, 1);
+  expect_eq("DROP_ORT_FULL", counter_value[`MPF_CNT_DROP_ORT_FULL], 0);
+  expect_ge("withdrawals seen at m_l2_req", withdrawals, 2 * rounds + 1);
+endtask
+
+// reset with a request waiting
+
+task automatic test_reset_request();
+  longint unsigned reset_lines[$];
+  int reset_cycles = 0;
+  longint reads;
+  bit [31:0] data;
+  bit err;
+  bit seen;
+  start(1);
+  configure(CtrlDirectOnly | CtrlHop, 4, 16, 4);
+  list_build(1, 64, 1'b0);
+  map_region(1, IndexBase, 64'h1000);
+  map_region(1, PointerBase, 64'h20000);
+  push_insn(CodeBase - 4, op_lui(12, 0));
+  for (int i = 0; i < 16; i++) begin
+    void'(pointer_step(i));
+    push_idle(4);
+  end
+  list_steps(1, 0, SegmentSteps, 20);
+  wait_retired();
+  tick(60);
+
+  // one value read accepted and answered only after the reset
+  l2_lat_min = 400;
+  l2_lat_max = 400;
+  reads = issued[`MPF_REQ_VREAD];
+  list_steps(1, SegmentSteps, 1, 0, 1'b0);
+  for (int i = 0; i < 200 && issued[`MPF_REQ_VREAD] == reads; i++) tick();
+  if (issued[`MPF_REQ_VREAD] == reads) fail("no value read accepted before the reset");
+
+  // a prefetch waiting at m_l2_req
+  l2_hold = 1'b1;
+  void'(pointer_step(16));
+  wait_request(200, seen);
+  if (!seen) fail("nothing waiting at m_l2_req before the reset");
+  tick(4);
+  if (!m_l2_req_valid) fail("request withdrawn before the reset");
+  foreach (filter_history[i]) if (filter_history[i] >= 0) reset_lines.push_back(filter_history[i]);
+  reset_lines.push_back(longint'(m_l2_req_line));
+  foreach (l2_pending[i]) reset_lines.push_back(longint'(l2_pending[i].line));
+
+  reset_request = 2;
+  tick();
+  while (!rst_n) begin
+    reset_cycles++;
+    if (m_l2_req_valid !== 1'b0 || m_tlb_req_valid !== 1'b0) fail("valid output high in reset");
+    if (reset_request == 0) begin
+      // queued now, seen at the first rising edge with rst_n high
+      l2_hold = 1'b0;
+      l2_lat_min = 20;
+      l2_lat_max = 40;
+      push_insn(CodeBase + 64'h800, op_ld(5, 12, 0), 2'b00, IndexBase + 64'h800, 3);
+      push_insn(CodeBase + 64'h804, op_ld(6, 12, 8), 2'b00, IndexBase + 64'h808, 5);
+    end
+    tick();
+  end
+  expect_ge("cycles checked in reset", reset_cycles, 1);
+  apb_read(`MPF_REG_ID, data, err);
+  expect_eq("ID read in the first cycle", longint'(data), 32'h4d50_0100);
+  expect_eq("PSLVERR of the first read", longint'(err), 0);
+
+  // the old answer arrives while new traffic trains
+  foreach (l2_pending[i]) l2_pending[i].due = cycle + 30;
+  old_lines = reset_lines;
+  configure(CtrlDirectOnly | CtrlHop);
+  for (int i = 32; i < 56; i++) begin
+    void'(pointer_step(i));
+    push_idle(4);
+  end
+  watch_old_lines(300);
+  check_end();
+  expect_ge("answers from before the reset", l2_prereset_sent, 1);
+  expect_ge("DROP_RSP_UNMATCHED", counter_value[`MPF_CNT_DROP_RSP_UNMATCHED], l2_prereset_sent);
+  expect_eq("value reads after the reset", issued[`MPF_REQ_VREAD], 0);
+  expect_ge("prefetches after the reset", issued[`MPF_REQ_PF_L1], 1);
+  expect_eq("LOADS", counter_value[`MPF_CNT_LOADS], 2 + 24 * 2);
+endtask
+
 // trace-driven kernels
 
 function automatic void map_trace_pages(int asid);
@@ -813,7 +1168,10 @@ string test_names[$] = '{
     "list_null",
     "noise",
     "latency",
-    "apb_regs"
+    "apb_regs",
+    "four_loads",
+    "withdraw",
+    "reset_request"
 };
 int selected = -1;
 
@@ -953,6 +1311,24 @@ end
 initial begin
   wait (selected == 21);
   test_apb_regs();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 22);
+  test_four_loads();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 23);
+  test_withdraw();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 24);
+  test_reset_request();
   finish_test();
 end
 
