@@ -75,7 +75,7 @@ effect on a test.
    * - ``four_loads_in_group``
      - Four user-mode loads in one group, so two records leave and two are
        dropped.
-     - 0
+     - 32
    * - ``one_pc_two_loads``
      - Two user-mode loads of one PC in one group.
      - 837
@@ -98,7 +98,7 @@ effect on a test.
      - 6
    * - ``l2_req_withdrawn``
      - ``m_l2_req_valid`` falls without a transfer.
-     - 0
+     - 37
    * - ``l2_req_stalled``
      - ``m_l2_req_valid`` high and ``m_l2_req_ready`` low for 4 cycles in a
        row.
@@ -148,7 +148,7 @@ effect on a test.
      - 1
    * - ``reset_with_l2_req``
      - ``rst_n`` asserted while ``m_l2_req_valid`` is high.
-     - 0
+     - 1
 
 A request counts as a direct candidate crossing a page when it is a prefetch
 to the L1 with a link ``pf_id`` and its physical page differs from that of
@@ -158,17 +158,11 @@ record, so an injected answer and an answer to a request made before a reset
 are told apart from real ones without looking at the RTL. Stalls are counted
 once per cycle from the fourth, so one long stall adds many hits.
 
-Three points are never hit by the current tests, so ``make coverage`` exits
-non-zero until tests for them are added:
-
-* ``four_loads_in_group``: no test packs four user loads into one group. The
-  ``dropped_producer`` test drops records with three loads per group.
-* ``l2_req_withdrawn``: no switch or flush has met a request waiting in the
-  output queue. ``DROP_WITHDRAW`` is 0 in every test that reads the
-  counters (all but ``apb_regs``).
-* ``reset_with_l2_req``: the reset of ``reset_traffic`` comes while value
-  reads are outstanding at the L2, but not while a request is waiting on
-  ``m_l2_req``.
+Every point is hit. The counts of ``four_loads_in_group``,
+``l2_req_withdrawn`` and ``reset_with_l2_req`` come from the run that added
+the tests ``four_loads``, ``withdraw`` and ``reset_request``. The other
+counts come from the run before it, and those three tests can only add to
+them.
 
 Exclusions
 ----------
