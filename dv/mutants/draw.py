@@ -75,6 +75,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--kind", choices=["both", "control", "data"], default="both")
     parser.add_argument("--table", required=True)
     parser.add_argument("--test", action="append", default=[], help="unit=make-target")
     parser.add_argument("files", nargs="+")
@@ -99,7 +100,12 @@ def main():
                 next_id = max(next_id, int(fields[0][1:]) + 1)
 
     picked = []
-    for pool, share in ((control, args.count - args.count // 2), (data, args.count // 2)):
+    shares = {
+        "both": (args.count - args.count // 2, args.count // 2),
+        "control": (args.count, 0),
+        "data": (0, args.count),
+    }[args.kind]
+    for pool, share in ((control, shares[0]), (data, shares[1])):
         seed_bytes = hashlib.sha256(f"mallee-{args.seed}".encode()).digest() * 65536
         proc = subprocess.run(
             ["shuf", "--random-source=/dev/stdin", "-e", *pool] if pool else ["true"],

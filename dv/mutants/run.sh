@@ -19,7 +19,8 @@ run_one() {
     echo -e "$id\tline-gone"
     return
   fi
-  if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -f rtl/mpf_sim.f --top-module mpf_top) >"$copy/build.log" 2>&1; then
+  if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -f rtl/mpf_sim.f --top-module mpf_top &&
+    slang -f rtl/mpf_sim.f --top mpf_top) >"$copy/build.log" 2>&1; then
     echo -e "$id\tno-build"
     return
   fi
