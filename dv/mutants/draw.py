@@ -96,7 +96,7 @@ def main():
                 if row.startswith("id\t") or not row.strip():
                     continue
                 fields = row.rstrip("\n").split("\t")
-                existing.add((fields[2], fields[3]))
+                existing.add((fields[2], fields[6]))
                 next_id = max(next_id, int(fields[0][1:]) + 1)
 
     picked = []
@@ -116,15 +116,17 @@ def main():
         taken = 0
         for entry in proc.stdout.decode().splitlines():
             path, number, unit = entry.split("\t")
-            if (path, number) in existing or taken >= share:
+            if taken >= share:
                 continue
             with open(path) as handle:
                 body = handle.read().splitlines()[int(number) - 1]
+            if (path, body.strip()) in existing:
+                continue
             name, new = mutate(body, args.seed)
             if name is None:
                 continue
             picked.append((path, number, unit, name, body.strip(), new.strip(), "control" if pool is control else "data"))
-            existing.add((path, number))
+            existing.add((path, body.strip()))
             taken += 1
 
     write_header = not os.path.exists(args.table)
