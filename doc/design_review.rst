@@ -108,7 +108,8 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - A withdrawn read frees its entry at once. Only reads the L2 accepted
        are marked stale and are freed by their answer. A TLB flush that
        drops a queued read also ends its chain.
-     - ``test-top-switch_inflight``
+     - ``test-top-withdraw`` (18 switches and 18 flushes with a stalled
+       value read), ``test-top-switch_inflight``
    * - R2-2
      - A consumer's chain-select bit flips to an empty chain, no observation
        is made from then on, and the bit never flips back.
@@ -123,7 +124,8 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - A duplicate notice on a run-ahead read raises the producer's K.
        Direct candidates are suppressed only after a run-ahead read has
        returned a word.
-     - ``test-top-kernel_spmv``
+     - ``test-unit-link`` (case ``runahead``), ``test-unit-chase`` (case
+       "Run-ahead duplicate"). No top-level graph kernel exists yet.
    * - R2-4
      - Dependent loads retire back to back behind an older miss. A one-PC
        list loop then feeds one bank at 1.33 ops per cycle and overflows a
