@@ -398,6 +398,11 @@ had at most four PCs.
        PC of the burst until its install, so its miss entry holds more than
        nine records. A four-cycle burst that evicts sixteen valid slots has no
        drops.
+   * - Full set beside a free set
+     - A fifth PC of a set whose four slots are still filling on lane 0,
+       with a new PC of another set on lane 1, and a set full for lane 1
+       only. Exactly one record is dropped in each, and 400 later records are
+       judged exactly.
    * - Write-back burst
      - Four entries of one set evicted in consecutive cycles, so that the
        write-back merges meet the previous write, then refilled and judged
