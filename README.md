@@ -110,7 +110,7 @@ cycle.
 | Noise after 10,000 loads of random values | under 1 prefetch per 1,000 loads | 0 prefetches | `make test-top-noise` |
 | RTL line and branch coverage | 90% | 98.1% | `make coverage` |
 | Formal proofs | pass | 5 proofs and their SVA run pass (depths in `doc/formal.rst`) | `make formal` |
-| Timing at 400 MHz, slow corner, before placement | no negative slack | stride +364 ps, chase +530 ps, xlat +542 ps, acc +933 ps, regs +1394 ps; dep, link, req and the whole design not finished | `make synth-unit UNIT=<unit>` |
+| Timing at 400 MHz, slow corner, before placement | no negative slack | stride +364 ps, chase +530 ps, xlat +542 ps, acc +933 ps, regs +1394 ps, each at the commit named in `doc/synthesis.rst` (stride before its eight-entry miss file); dep, link, req and the whole design not finished | `make synth-unit UNIT=<unit>` |
 
 Known issues, missed targets and features not yet built are in
 `doc/known_issues.rst`.
