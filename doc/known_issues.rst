@@ -38,6 +38,16 @@ Sign-off
      - ``make pnr`` is written and has not been run, so no routed, hold or
        fast-corner figure exists, and the netlist has not been simulated
        from X.
+   * - Mutant ``m28`` survives
+     - ``m28`` (the default consumer hash of an unselected observation slot
+       in ``mpf_link_ob``) survives ``test-unit-link``. The value is masked
+       by the slot's valid bit downstream, but no equivalence proof or
+       killing test exists, and the two waivers are used by ``m22`` and
+       ``m24``. It is kept out of the mutant verdict by name.
+   * - Whole-design equivalence proofs for mutants
+     - Only ``m14`` is proved equivalent (eqy on ``mpf_link_update``). The
+       waived rows ``m22`` and ``m24`` rest on the written arguments in the
+       table.
    * - Formal depth
      - The recent-line filter proofs are bounded (140 cycles with 2-bit
        lines, 6 cycles at full width). No progress bound is proved for the
@@ -123,10 +133,11 @@ Verification
        translated value read waiting on an outstanding read of its line, the
        ``DROP_WITHDRAW`` count, all four value-buffer lines held, and
        ``DROP_CHASE_EVT`` are not aimed at by any unit case.
-   * - Noise on the ``rand_values`` trace
+   * - Noise target missed on the ``rand_values`` trace
      - The noise target is met on the random-value test (``test-top-noise``,
        0 prefetches in 10,000 loads). On the ``rand_values`` trace, whose
        array of values is itself strided and where a quarter of the pairs
-       index a table as ``8 * v + base`` (a real link), the block issues
-       about 8.6 prefetches and 89 value reads per 1,000 loads
-       (``test-top-trace_rand_values``).
+       index a table as ``8 * v + base`` (a real link), the block issues 243
+       prefetches (10.8 per 1,000 loads, 54 reported useful) and 1,990 value
+       reads over 22,513 loads (``test-top-trace_rand_values``), against a
+       target of under 1 prefetch per 1,000 loads.

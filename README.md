@@ -107,9 +107,11 @@ cycle.
 | Training drops at two loads per cycle | zero on the team's kernels | 0 on each of spmv, list, tree, hash, isort, stride | `make test-top-kernel_<name>` |
 | Direct-path latency on a micro-TLB hit | 6 cycles or fewer | 6 cycles | `make test-top-latency` |
 | Coverage of the unlimited model's link set | at least 85% | spmv 100.0%, list 100.0%, tree 93.1%, hash 100.0%, isort 100.0% (stride has no links) | `make test-top-kernel_<name>` |
-| Noise after 10,000 loads of random values | under 1 prefetch per 1,000 loads | 0 prefetches | `make test-top-noise` |
+| Noise after 10,000 loads of random values | under 1 prefetch per 1,000 loads | 0 prefetches on the random-value test; 10.8 per 1,000 on the `rand_values` trace, which contains a real index link (missed, see known issues) | `make test-top-noise`, `make test-top-trace_rand_values` |
 | RTL line and branch coverage | 90% | 98.1% | `make coverage` |
+| Cover points of the test plan | every point hit | 25 of 25 hit | `make coverage` |
 | Formal proofs | pass | 5 proofs and their SVA run pass (depths in `doc/formal.rst`) | `make formal` |
+| Mutants | every drawn fault killed, at most two waived | 27 killed in the last run of the rows run, 1 proved equivalent, 2 waived, 1 known survivor, 1 removed (does not build) | `make mutants` |
 | Timing at 400 MHz, slow corner, before placement | no negative slack | stride +364 ps, chase +530 ps, xlat +542 ps, acc +933 ps, regs +1394 ps, each at the commit named in `doc/synthesis.rst` (stride before its eight-entry miss file); dep, link, req and the whole design not finished | `make synth-unit UNIT=<unit>` |
 
 Known issues, missed targets and features not yet built are in
