@@ -111,7 +111,7 @@ cycle.
 | RTL line and branch coverage | 90% | 98.1% | `make coverage` |
 | Cover points of the test plan | every point hit | 25 of 25 hit | `make coverage` |
 | Formal proofs | pass | 5 proofs and their SVA run pass (depths in `doc/formal.rst`) | `make formal` |
-| Mutants | every drawn fault killed, at most two waived | 27 killed in the last run of the rows run, 1 proved equivalent, 2 waived, 1 known survivor, 1 removed (does not build) | `make mutants` |
+| Mutants | every drawn fault killed, at most two waived | of 31 rows: 26 killed, 1 proved equivalent with eqy, 2 waived with reasons, 1 known survivor, 1 removed because it does not build | `make mutants` |
 | Timing at 400 MHz, slow corner, before placement | no negative slack | stride +364 ps, chase +530 ps, xlat +542 ps, acc +933 ps, regs +1394 ps, each at the commit named in `doc/synthesis.rst` (stride before its eight-entry miss file); dep, link, req and the whole design not finished | `make synth-unit UNIT=<unit>` |
 
 Known issues, missed targets and features not yet built are in
