@@ -23,7 +23,10 @@ Sign-off
        The per-unit figures in ``synthesis.rst`` are from
        ``make synth-unit``.
    * - ``mpf_dep``, ``mpf_link`` and ``mpf_req`` not timed as units
-     - Their ``make synth-unit`` runs did not finish technology mapping. The
+     - Their ``make synth-unit`` runs did not finish technology mapping,
+       first on a loaded machine and again, run side by side on an otherwise
+       idle machine, where each was stopped after about 30 minutes in ABC.
+       The
        link compare-and-update logic (``mpf_link_update`` alone) has +223 ps
        and the dependence selection network (``mpf_dep_select`` alone) +399
        ps, both before the surrounding multiplexers, clock-to-q and setup are
