@@ -760,7 +760,7 @@ module mpf_link_bank #(
     end
   end
 
-  always @(posedge clk) begin : p_loop
+  always @(posedge clk) begin : p_flip_fifo
     integer slot;
 
     for (slot = 0; slot < S; slot = slot + 1) begin

@@ -134,7 +134,7 @@ module mpf_link_direct #(
     end
   end
 
-  always @(posedge clk) begin : p_loop
+  always @(posedge clk) begin : p_buffer_write
     integer slot;
 
     for (slot = 0; slot < S; slot = slot + 1) begin

@@ -279,7 +279,7 @@ module mpf_link_ob #(
   reg [N-1:0] older_next [0:N-1];
   reg [N-1:0] old_next;
 
-  always @(*) begin : p_loop
+  always @(*) begin : p_insert
     integer i;
     integer j;
     integer b;

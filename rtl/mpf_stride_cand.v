@@ -206,7 +206,7 @@ module mpf_stride_cand #(
     end
   end
 
-  always @(posedge clk) begin : p_loop_2
+  always @(posedge clk) begin : p_last_line
     integer i;
 
     for (i = 0; i < LANES; i = i + 1) begin
@@ -274,7 +274,7 @@ module mpf_stride_cand #(
     end
   end
 
-  always @(posedge clk) begin : p_loop
+  always @(posedge clk) begin : p_output_fifo
     integer i;
 
     for (i = 0; i < LANES; i = i + 1) begin

@@ -194,7 +194,7 @@ module mpf_stride_fill #(
     end
   end
 
-  always @(posedge clk) begin : p_loop_2
+  always @(posedge clk) begin : p_fill_queue
     integer i;
 
     for (i = 0; i < LANES; i = i + 1) begin
@@ -400,7 +400,7 @@ module mpf_stride_fill #(
     end
   end
 
-  always @(posedge clk) begin : p_loop
+  always @(posedge clk) begin : p_writeback_queue
     integer i;
 
     for (i = 0; i < LANES; i = i + 1) begin

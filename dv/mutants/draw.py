@@ -53,11 +53,13 @@ def candidate_lines(path):
 def mutate(body, seed):
     code, _, comment = body.partition("//")
     start = int(hashlib.sha256(f"{seed}:{body}".encode()).hexdigest(), 16) % len(OPERATORS)
+
+    # mutate only the right-hand side of an assignment or the condition
+    split = max(code.find("<="), code.find(" = "))
+    head, tail = (code[: split + 2], code[split + 2 :]) if split >= 0 and "if" not in code[:split] else ("", code)
+
     for step in range(len(OPERATORS)):
         name, pattern, replacement = OPERATORS[(start + step) % len(OPERATORS)]
-        # mutate only the right-hand side of an assignment or the condition
-        split = max(code.find("<="), code.find(" = "))
-        head, tail = (code[: split + 2], code[split + 2 :]) if split >= 0 and "if" not in code[:split] else ("", code)
         match = re.search(pattern, tail)
         if not match:
             continue
