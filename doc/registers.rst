@@ -279,7 +279,7 @@ ID
 Counters
 ~~~~~~~~
 
-The 40 counters are 32 bits wide, read-only, and wrap from ``0xffffffff`` to
+The 45 counters are 32 bits wide, read-only, and wrap from ``0xffffffff`` to
 zero. Every unit presents a 3-bit increment for every counter in every cycle,
 and the counter adds the sum of the seven units' increments, so several events
 in one cycle are all counted. An event presented in cycle ``t`` is seen by a
@@ -500,3 +500,28 @@ a feedback event in cycle ``t`` is seen from cycle ``t + 3``. Reset and
      - ``WALKS``
      - mpf_xlat
      - Each page walk sent.
+   * - 40
+     - ``0x1a0``
+     - ``DROP_FLIP``
+     - mpf_link
+     - Each chain-select flip lost to a full flip queue.
+   * - 41
+     - ``0x1a4``
+     - ``DROP_VBUF_FULL``
+     - mpf_req
+     - Each waiting chase read answered with a notice because every value-buffer line is held.
+   * - 42
+     - ``0x1a8``
+     - ``CHASE_OFFWALK``
+     - mpf_chase
+     - Each hop chase ended because its producer loaded a node other than the one the chase holds for that instance.
+   * - 43
+     - ``0x1ac``
+     - ``CHASE_CYCLE``
+     - mpf_chase
+     - Each hop chase ended on a node it has already visited.
+   * - 44
+     - ``0x1b0``
+     - ``CHASE_LIFETIME``
+     - mpf_chase
+     - Each chase entry ended at its lifetime bound.

@@ -178,7 +178,12 @@
 `define MPF_CNT_RUNAHEAD 37
 `define MPF_CNT_HOPS 38
 `define MPF_CNT_WALKS 39
-`define MPF_NUM_CNT 40
+`define MPF_CNT_DROP_FLIP 40
+`define MPF_CNT_DROP_VBUF_FULL 41
+`define MPF_CNT_CHASE_OFFWALK 42
+`define MPF_CNT_CHASE_CYCLE 43
+`define MPF_CNT_CHASE_LIFETIME 44
+`define MPF_NUM_CNT 45
 
 // register map, byte offsets
 `define MPF_APB_ADDR_W 12

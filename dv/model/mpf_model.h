@@ -33,7 +33,7 @@ typedef __int128 i128;
 #define CNT_OBS_RECOGNIZED 35
 #define CNT_LINKS_ALLOCATED 36
 #define CNT_RUNAHEAD 37
-#define NUM_CNT 40
+#define NUM_CNT 45
 
 // open-addressed map from a non-zero 64-bit key to a 64-bit value
 typedef struct {

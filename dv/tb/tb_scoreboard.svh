@@ -230,7 +230,12 @@ string counter_name[`MPF_NUM_CNT] = '{
     "LINKS_ALLOCATED",
     "RUNAHEAD",
     "HOPS",
-    "WALKS"
+    "WALKS",
+    "DROP_FLIP",
+    "DROP_VBUF_FULL",
+    "CHASE_OFFWALK",
+    "CHASE_CYCLE",
+    "CHASE_LIFETIME"
 };
 
 function automatic void expect_eq(string what, longint seen, longint expected);

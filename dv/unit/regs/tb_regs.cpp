@@ -25,7 +25,7 @@ constexpr uint32_t STATUS = 0x010;
 constexpr uint32_t ID = 0x014;
 constexpr uint32_t CNT_BASE = 0x100;
 constexpr uint32_t ID_VALUE = 0x4d500100;
-constexpr int NUM_CNT = 40;
+constexpr int NUM_CNT = 45;
 constexpr int USEFUL_L1 = 31;
 constexpr int USEFUL_L2 = 32;
 constexpr int SOURCES = 6;  // units driven by the testbench; mpf_acc is the seventh
@@ -350,7 +350,7 @@ struct Bench {
     uint32_t *ports[map::SOURCES] = {top->cnt_dep.data(), top->cnt_stride.data(), top->cnt_link.data(),
                                      top->cnt_chase.data(), top->cnt_xlat.data(), top->cnt_req.data()};
     for (int s = 0; s < map::SOURCES; s++) {
-      for (int w = 0; w < 4; w++) ports[s][w] = 0;
+      for (int w = 0; w < (3 * map::NUM_CNT + 31) / 32; w++) ports[s][w] = 0;
       for (int i = 0; i < map::NUM_CNT; i++) {
         int bit = 3 * i;
         uint64_t v = uint64_t(inc[s][i] & 7) << (bit % 32);
@@ -657,7 +657,7 @@ static void case_clamping(Bench &b) {
 
 static void case_errors(Bench &b) {
   uint32_t ctrl_before = b.model.enables;
-  const uint32_t unmapped[] = {0x018, 0x01c, 0x0fc, 0x1a0, 0x1fc, 0x200, 0xffc, 0x001, 0x006, 0x102, 0x10b};
+  const uint32_t unmapped[] = {0x018, 0x01c, 0x0fc, 0x1b4, 0x1fc, 0x200, 0xffc, 0x001, 0x006, 0x102, 0x10b};
   for (uint32_t a : unmapped) {
     b.read(a);
     b.write(a, 0xffffffff);
@@ -673,7 +673,7 @@ static void case_errors(Bench &b) {
   // errors written out from the map
   int errors = 0;
   auto count = [&errors](uint32_t, bool e) { errors += e; };
-  for (uint32_t a : {0x018u, 0x1a0u, 0x002u}) b.read(a, count);
+  for (uint32_t a : {0x018u, 0x1b4u, 0x002u}) b.read(a, count);
   for (uint32_t a : {map::STATUS, map::ID, map::CNT_BASE}) {
     b.write(a, 0);
     b.queue.back().done = count;

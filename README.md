@@ -32,7 +32,7 @@ RTL is Verilog-2005 on one clock, aimed at 400 MHz on ASAP7.
                                mpf_req: 64-line filter, read table,+
                                value buffer, output queue <-> L2
  mpf_acc: per-link and global accuracy, K and D limits, link disable
- mpf_regs: APB4 control registers and 40 event counters
+ mpf_regs: APB4 control registers and 45 event counters
 ```
 
 ## Features
