@@ -70,6 +70,21 @@ Design
        record, so its loads get no stride verdict and no run-ahead. The 1R1W
        stride RAM gives one refill and one write-back per cycle, which
        sustained misses on both lanes exceed.
+   * - ``kernel_spmv8``, ``kernel_spmv8_rows`` and ``kernel_colscan`` fail
+       on the training-cache stride table
+     - With 26, 27 and 19 load PCs in the loop, records miss the 16-entry
+       training cache, so ``DROP_STRIDE_QUEUE`` counts 14,683, 15,838 and
+       7,197 training drops, and two, one and four strided load PCs get no
+       stride prefetch and no run-ahead read. Run-ahead producers whose
+       entry returns to the cache lose their run-ahead flag and issue stride
+       prefetches that the model holds back.
+   * - ``kernel_spmv8_rows`` overflows the observation buffer
+     - Every ``col_idx`` and ``val`` load of a row is a consumer of
+       ``row_ptr[i]``, so 16 observations wait for the next row's op beside
+       the eight ``x[col]`` observations, beyond the 16 entries of the
+       buffer. The model expires 36,401 observations and the RTL 30,220
+       (``DROP_OB_EXPIRE``) over 53,830 loads, so the zero training drop
+       target is missed by the specified buffer, and coverage is 55.7%.
    * - Stride miss file
      - A fifth consecutive cycle in which both records miss on new PCs drops
        a training record (``stride.rst`` gives the exact condition). No

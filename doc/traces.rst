@@ -114,6 +114,32 @@ Every kernel generates its data with a xorshift64 generator from a fixed seed.
        of 4096 40-byte records.
      - ``fld`` at strides 8 and 1024, ``ld`` at stride 40.
      - None. Stride prefetches only.
+   * - ``spmv8``
+     - CSR matrix-vector product with the row loop unrolled by 8, 512 rows of
+       8, 16 or 24 entries, 4096 columns, two passes of ``y += A x``. The
+       entry index runs on from row to row, and ``row_ptr[i + 1]`` only
+       bounds it.
+     - 26 load PCs: eight ``col_idx`` (``lwu``, stride 32 each), eight
+       ``val`` (``fld``, stride 64 each) and eight ``x[col]`` (``fld``) per
+       step, ``row_ptr`` (``lw``, stride 4) and ``y`` (``fld``, stride 8)
+       per row.
+     - Each ``col_idx`` load to its ``x[col]`` load with alpha 8 on a
+       stride-confident producer (run-ahead).
+   * - ``spmv8_rows``
+     - As ``spmv8``, with each row's entries addressed from ``row_ptr[i]``.
+     - 27 load PCs, as ``spmv8`` with a second ``row_ptr`` load.
+     - As ``spmv8``, and ``row_ptr[i]`` to all sixteen ``col_idx`` and
+       ``val`` loads of every step of the row, which keeps up to 24
+       observations waiting for their producers.
+   * - ``colscan``
+     - Column scan of 2048 rows over twelve columns, six of them dictionary
+       codes, with a date predicate applied as a mask so that every column
+       is read on every row, two passes.
+     - 19 load PCs: one per column at strides 1 (``lbu``), 2 (``lhu``), 4
+       (``lw``, ``lwu``) and 8 (``ld``, ``fld``), one per dictionary
+       (``ld``) and a stack reload of stride 0.
+     - Each code column to its dictionary with alpha 8. Producers are
+       stride-confident (run-ahead).
 
 The counts below were measured with ``make traces`` (gcc 14.2.0, qemu
 10.0.13). The instruction count includes data generation.
@@ -149,6 +175,18 @@ The counts below were measured with ``make traces`` (gcc 14.2.0, qemu
      - 277,686
      - 41,185
      - 41,185
+   * - ``spmv8``
+     - 407,653
+     - 52,806
+     - 52,806
+   * - ``spmv8_rows``
+     - 408,674
+     - 53,830
+     - 53,830
+   * - ``colscan``
+     - 637,721
+     - 93,479
+     - 93,479
 
 qemu-user in place of Spike
 ---------------------------

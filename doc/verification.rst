@@ -40,6 +40,8 @@ Structure
      - Request, walk and reset checks, end-of-test checks.
    * - ``dv/tb/tb_tests.svh``
      - Stimulus helpers and the tests.
+   * - ``dv/tb/tb_tests_stride.svh``
+     - Per-PC stride checks of the kernels with many load PCs.
    * - ``dv/model/mpf_env.c``
      - Page tables per ASID, the memory image, decode and the PC hash.
    * - ``dv/model/mpf_model.c``
@@ -117,7 +119,7 @@ Reference model
 
 The model keeps the dependence table with two chains and old-chain marking,
 the stamp counter, the chain-select bits with the empty-chain fallback, the
-stride table (64 sets of 4 ways, LRU) and its 16-entry training cache, the
+stride table (64 sets of 4 ways, LRU), the
 512-entry link table with its hysteresis bit and four slots of four betas,
 and the 16-entry observation buffer. It produces records, observations,
 stride verdicts, link ops and their candidates in program order, and the
@@ -140,10 +142,10 @@ set. The split is:
        when a run-ahead word returns) or lies in the self-link line while a
        hop chase may be active. Those are allowed.
    * - Stride
-     - Expected once the entry's previous candidate line is known, the
-       training cache has held the entry for 8 cycles, no cache or table
-       eviction has happened in the test and the run-ahead flag has been
-       steady for 8 cycles. Otherwise allowed, for every ``D`` from 1 to 16.
+     - Expected when the entry's run-ahead flag has not changed and no
+       context switch has come in the last 8 cycles, and the eligibility of
+       the entry's previous record is known the same way. Otherwise allowed,
+       for every ``D`` from 1 to 16.
    * - Run-ahead
      - Allowed: value reads at ``a + K * stride`` for ``K`` from 1 to 16, and
        each predicting slot's ``alpha * v + beta`` on the word read there.
@@ -152,9 +154,19 @@ set. The split is:
        64 nodes or the first repeated line, and the other slots' candidates on
        each word.
 
-Requests match on type, virtual line and ``pf_id``. The way bits of a stride
-``pf_id`` are not compared, because the replacement order of the stride table
-is not specified, and a value read matches on its line only.
+Requests match on type, virtual line and ``pf_id``, and a value read matches
+on its line only. A stride ``pf_id`` is compared with its way, which checks
+the replacement order of the stride table at the ports.
+
+The stride table follows ``interface.rst`` record by record in retire order.
+Every record looks up its own PC in the whole table, so every record has a
+verdict. A miss takes the lowest-numbered invalid way of its set, or else its
+least recently used way, and every record makes its way the most recently
+used. An eligible record produces its target unless the previous record of
+the entry was eligible with the same ``D`` and targeted the same line. The
+model keeps, per load PC, the records, the stride-confident verdicts, the
+expected stride candidates and those matched by a request, and the run-ahead
+ops and value reads matched to them.
 
 The link op follows the rules of ``link.rst``. An op sees the observations of
 older lanes of its own group and of earlier groups. It takes its
@@ -348,6 +360,19 @@ Tests
        ``DROP_OB_EXPIRE``) are 0 and coverage is at least 85%. The dense
        stride kernel has no links and must issue stride prefetches instead.
        Retire stalls are 0 by construction.
+   * - ``kernel_spmv8``, ``kernel_spmv8_rows``, ``kernel_colscan``
+     - SpMV unrolled by 8 (26 and 27 load PCs in the loop) and a
+       twelve-column scan (19 load PCs), with the ``kernel_*`` checks above. In addition, every
+       *strided* load PC (at least 64 records, at least half of them
+       stride-confident in the model) must have a stride prefetch matched to
+       one of its own expected candidates. A producer that the model runs
+       ahead on at least half of its confident records has its stride
+       candidates held back by the run-ahead flag, so a value read or stride
+       prefetch matched to it counts instead. The number of strided PCs
+       must reach the count in the kernel's source (20 for ``spmv8`` and 21
+       for ``spmv8_rows``, counting the two loads of the result check, and 12
+       for ``colscan``). One ``RESULT`` line per strided PC and a ``MEASURE``
+       line with the totals are printed.
    * - ``trace_*``
      - The synthetic traces (random values, null and cyclic lists,
        non-canonical pointers, index wrap, supervisor) under the scoreboard.

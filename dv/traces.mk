@@ -2,7 +2,7 @@ BUILD ?= build
 TRACE_DIR := $(BUILD)/traces
 TRACE_CHECK_DIR := dv/tests/cases/trace_check
 
-TRACE_KERNELS := spmv list tree hash isort stride
+TRACE_KERNELS := spmv list tree hash isort stride spmv8 spmv8_rows colscan
 TRACE_SYNTHETIC := rand_values null_lists cyclic_lists noncanonical index_wrap supervisor
 TRACE_NAMES := $(TRACE_KERNELS) $(TRACE_SYNTHETIC)
 TRACE_FILES := $(TRACE_NAMES:%=$(TRACE_DIR)/%.trace)

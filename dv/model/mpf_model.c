@@ -27,6 +27,7 @@ typedef struct {
 } obs_t;
 
 typedef struct {
+  uint64_t pc;
   uint16_t hash;
   uint64_t va;
   uint64_t value;
@@ -45,17 +46,22 @@ typedef struct {
   uint64_t lru;
   int ra_flag;
   uint64_t ra_changed;
-  int has_line;
-  int line_epoch;
-  uint64_t line;
+  int eligible;
+  int eligible_known;
+  int d;
 } stride_entry_t;
 
+// per load PC results, for the per-PC stride checks
 typedef struct {
-  int valid;
-  uint16_t hash;
-  uint64_t used;
-  uint64_t installed;
-} cache_entry_t;
+  uint64_t pc;
+  uint64_t records;
+  uint64_t confident;
+  uint64_t expected;
+  uint64_t matched;
+  uint64_t allowed_matched;
+  uint64_t runahead;
+  uint64_t vread_matched;
+} pc_stat_t;
 
 typedef struct {
   int valid;
@@ -82,6 +88,7 @@ typedef struct {
   int src;
   uint64_t cycle;
   uint64_t left;
+  int pc_index;
 } bucket_t;
 
 static struct {
@@ -104,9 +111,13 @@ static struct {
   int ob_count;
 
   stride_entry_t stride[64][4];
-  cache_entry_t cache[16];
   uint64_t use_count;
-  int stride_exact;
+
+  map_t pc_map;
+  pc_stat_t *pc_stat;
+  int pc_count;
+  int pc_size;
+  int pc_current;
 
   link_entry_t link[512];
   int hop_seen[512];
@@ -116,7 +127,6 @@ static struct {
   int lane_loads;
 
   uint64_t counter[NUM_CNT];
-  uint64_t runahead_sure;
 
   map_t expected;
   map_t allowed;
@@ -142,9 +152,7 @@ static int stamp_age(uint16_t stamp) { return (m.stamp - stamp) & 1023; }
 // candidate store
 
 static uint64_t cand_key(int epoch, int type, uint64_t line, int pf_id) {
-  // stride ways are left out because the replacement order is not specified
   if (type == REQ_VREAD) pf_id = 0;
-  else if (!((pf_id >> 11) & 1)) pf_id &= 0xffc;
   uint64_t key = mix64(line) ^ ((uint64_t)(epoch & 0xffff) << 40 | (uint64_t)type << 32 | (uint64_t)pf_id);
   return mix64(key) | 1;
 }
@@ -165,6 +173,7 @@ static void expect_cand(int src, int type, uint64_t va, int pf_id) {
     b->src = src;
     b->cycle = m.cycle;
     b->left = 0;
+    b->pc_index = m.pc_current;
     *slot = m.bucket_count;
   }
   m.bucket[*slot - 1].left++;
@@ -175,13 +184,27 @@ static void allow_cand(int type, uint64_t va, int pf_id) {
   uint64_t line = (va >> 6) & ((1ull << 58) - 1);
   uint64_t *slot = map_insert(&m.allowed, cand_key(m.epoch, type, line, pf_id));
   if (*slot == 0) m.allowed_total++;
-  *slot = 1;
+  *slot = (uint64_t)m.pc_current + 1;
 }
 
 static int src_of(int type, int pf_id) {
   if (type == REQ_VREAD) return SRC_VREAD;
   if (type == REQ_PF_L1) return SRC_DIRECT;
   return ((pf_id >> 11) & 1) ? SRC_DIRECT : SRC_STRIDE;
+}
+
+static int pc_stat_index(uint64_t pc) {
+  uint64_t *slot = map_insert(&m.pc_map, pc + 1);
+  if (*slot == 0) {
+    if (m.pc_count == m.pc_size) {
+      m.pc_size = m.pc_size ? m.pc_size * 2 : 256;
+      m.pc_stat = (pc_stat_t *)realloc(m.pc_stat, (size_t)m.pc_size * sizeof(pc_stat_t));
+    }
+    memset(&m.pc_stat[m.pc_count], 0, sizeof(pc_stat_t));
+    m.pc_stat[m.pc_count].pc = pc;
+    *slot = (uint64_t)++m.pc_count;
+  }
+  return (int)*slot - 1;
 }
 
 int mpf_model_match(int min_epoch, int type, int64_t va_line, int pf_id) {
@@ -191,12 +214,16 @@ int mpf_model_match(int min_epoch, int type, int64_t va_line, int pf_id) {
     if (slot && m.bucket[*slot - 1].left) {
       m.bucket[*slot - 1].left--;
       m.expected_matched[src_of(type, pf_id)]++;
+      if (src_of(type, pf_id) == SRC_STRIDE) m.pc_stat[m.bucket[*slot - 1].pc_index].matched++;
       return MATCH_EXPECTED;
     }
   }
   for (int epoch = m.epoch; epoch >= min_epoch; epoch--) {
-    if (map_find(&m.allowed, cand_key(epoch, type, (uint64_t)va_line, pf_id))) {
+    uint64_t *slot = map_find(&m.allowed, cand_key(epoch, type, (uint64_t)va_line, pf_id));
+    if (slot) {
       m.allowed_matched++;
+      if (src_of(type, pf_id) == SRC_STRIDE) m.pc_stat[*slot - 1].allowed_matched++;
+      if (type == REQ_VREAD) m.pc_stat[*slot - 1].vread_matched++;
       return MATCH_ALLOWED;
     }
   }
@@ -240,56 +267,37 @@ static void dt_merge(int rd, int rs1, int rs2) {
   m.written[rd] = 1;
 }
 
-// stride table and its training cache
+// stride table
 
 typedef struct {
   int conf;
-  int sure;
   int64_t stride;
   int set;
   int way;
 } verdict_t;
 
-static int cache_lookup(uint16_t hash, uint64_t *installed) {
-  for (int i = 0; i < 16; i++)
-    if (m.cache[i].valid && m.cache[i].hash == hash) {
-      m.cache[i].used = ++m.use_count;
-      *installed = m.cache[i].installed;
-      return 1;
-    }
-  int victim = -1;
-  for (int i = 0; i < 16 && victim < 0; i++)
-    if (!m.cache[i].valid) victim = i;
-  if (victim < 0) {
-    victim = 0;
-    for (int i = 1; i < 16; i++)
-      if (m.cache[i].used < m.cache[victim].used) victim = i;
-    m.stride_exact = 0;
-  }
-  m.cache[victim].valid = 1;
-  m.cache[victim].hash = hash;
-  m.cache[victim].used = ++m.use_count;
-  m.cache[victim].installed = m.cycle;
-  return 0;
-}
-
+// The line check of an eligible record needs the previous record's eligibility, which is
+// unknown while the run-ahead flag may be changing, and then the candidate is only allowed.
 static void stride_candidate(verdict_t *v, const record_t *r, stride_entry_t *e, int expected) {
   int pf_id = v->set << 2 | v->way;
   for (int d = 1; d <= 16; d++) {
     i128 target = (i128)(int64_t)r->va + (i128)d * v->stride;
     if (fits64(target)) allow_cand(REQ_PF_L2, (uint64_t)target, pf_id);
   }
-  i128 target = (i128)(int64_t)r->va + (i128)m.d * v->stride;
-  uint64_t line = (uint64_t)target >> 6;
-  int fresh = !(e->has_line && e->line_epoch == m.epoch && e->line == line);
-  int known = e->has_line && e->line_epoch == m.epoch;
-  if (fresh && expected && known && m.strict_stride) expect_cand(SRC_STRIDE, REQ_PF_L2, (uint64_t)target, pf_id);
-  else m.optional++;
-  e->has_line = 1;
-  e->line_epoch = m.epoch;
-  e->line = line;
+  uint64_t target = (uint64_t)((i128)(int64_t)r->va + (i128)m.d * v->stride);
+  uint64_t previous = (uint64_t)((i128)(int64_t)r->va + (i128)(m.d - 1) * v->stride);
+  int repeat = e->eligible && e->d == m.d && target >> 6 == previous >> 6;
+  if (repeat && e->eligible_known) return;
+  if (expected && e->eligible_known && m.strict_stride) {
+    expect_cand(SRC_STRIDE, REQ_PF_L2, target, pf_id);
+    m.pc_stat[m.pc_current].expected++;
+  } else {
+    m.optional++;
+  }
 }
 
+// Every record looks up its own entry in the 64 x 4 table, in record order. A miss takes
+// the lowest invalid way of the set, or else its least recently used way.
 static verdict_t stride_step(const record_t *r) {
   verdict_t v = {0};
   int set = r->hash & 63;
@@ -298,11 +306,7 @@ static verdict_t stride_step(const record_t *r) {
   int way = -1;
   for (int w = 0; w < 4; w++)
     if (row[w].valid && row[w].tag == tag) way = w;
-
-  uint64_t installed = 0;
-  int cached = cache_lookup(r->hash, &installed);
   v.set = set;
-  v.sure = m.stride_exact && (!cached || m.cycle >= installed + UNSURE_CYCLES);
 
   if (way < 0) {
     for (int w = 0; w < 4 && way < 0; w++)
@@ -311,14 +315,13 @@ static verdict_t stride_step(const record_t *r) {
       way = 0;
       for (int w = 1; w < 4; w++)
         if (row[w].lru < row[way].lru) way = w;
-      m.stride_exact = 0;
-      v.sure = 0;
     }
     memset(&row[way], 0, sizeof(row[way]));
     row[way].valid = 1;
     row[way].tag = tag;
     row[way].last = r->va & M48;
     row[way].lru = ++m.use_count;
+    row[way].eligible_known = 1;
     v.way = way;
     return v;
   }
@@ -329,7 +332,7 @@ static verdict_t stride_step(const record_t *r) {
   int64_t diff = (int64_t)(((r->va & M48) - e->last) << 16) >> 16;
   int in_range = diff >= -(1ll << 23) && diff < (1ll << 23);
   int match = in_range && diff == e->stride;
-  int conf = cached && e->q >= 2 && match && e->stride != 0;
+  int conf = e->q >= 2 && match && e->stride != 0;
   if (match) {
     if (e->q < 3) e->q++;
   } else {
@@ -340,17 +343,18 @@ static verdict_t stride_step(const record_t *r) {
   v.conf = conf;
   v.stride = match ? diff : 0;
 
-  if (conf) {
-    int flag_steady = m.cycle >= e->ra_changed + UNSURE_CYCLES && m.cycle >= m.last_switch + UNSURE_CYCLES;
-    if (!e->ra_flag || !flag_steady) stride_candidate(&v, r, e, v.sure && flag_steady && !e->ra_flag);
-  }
+  int flag_steady = m.cycle >= e->ra_changed + UNSURE_CYCLES && m.cycle >= m.last_switch + UNSURE_CYCLES;
+  if (conf && (!e->ra_flag || !flag_steady)) stride_candidate(&v, r, e, flag_steady && !e->ra_flag);
+  e->eligible = conf && !e->ra_flag;
+  e->eligible_known = !conf || flag_steady;
+  e->d = m.d;
   return v;
 }
 
-static void stride_notice(const record_t *r, const verdict_t *v, int on, int sure) {
+static void stride_notice(const record_t *r, const verdict_t *v, int on) {
   stride_entry_t *e = &m.stride[v->set][v->way];
   if (!e->valid || e->tag != (r->hash >> 6)) return;
-  if (e->ra_flag != on || !sure) e->ra_changed = m.cycle;
+  if (e->ra_flag != on) e->ra_changed = m.cycle;
   e->ra_flag = on;
 }
 
@@ -542,10 +546,10 @@ static void link_op(const record_t *r, const verdict_t *v) {
   int hop_en = (m.ctrl >> 4) & 1;
   int l1_en = (m.ctrl >> 5) & 1;
   int runahead = runahead_en && v->conf && any_pred;
-  int hop = hop_en && self >= 0 && (!v->conf || !v->sure);
+  int hop = hop_en && self >= 0 && !v->conf;
   if (runahead) {
     m.counter[CNT_RUNAHEAD]++;
-    if (v->sure) m.runahead_sure++;
+    m.pc_stat[m.pc_current].runahead++;
     allow_runahead(index, e, pred, r, v->stride);
     m.optional += 5;
   }
@@ -556,7 +560,7 @@ static void link_op(const record_t *r, const verdict_t *v) {
     if (fits64(start)) allow_hop_chain(index, e, pred, self, (uint64_t)start, r->funct3);
     m.optional += 4 * 16;
   }
-  if (v->conf) stride_notice(r, v, runahead, v->sure);
+  if (v->conf) stride_notice(r, v, runahead);
 
   if (m.debug) {
     printf("MODEL op cycle %llu hash 0x%04x va 0x%llx value 0x%llx stamp %d last_stamp %d applied %d pred %d%d%d%d conf %d\n",
@@ -615,14 +619,15 @@ static void link_op(const record_t *r, const verdict_t *v) {
 void mpf_model_reset(void) {
   map_clear(&m.expected);
   map_clear(&m.allowed);
+  map_clear(&m.pc_map);
   free(m.bucket);
+  free(m.pc_stat);
   int epoch = m.epoch;
   memset(&m, 0, sizeof(m));
   m.epoch = epoch + 1;
   m.ctrl = 0x3f;
   m.d = 4;
   m.strict_stride = 1;
-  m.stride_exact = 1;
   m.debug = getenv("MPF_MODEL_DEBUG") != NULL;
   unl_reset();
 }
@@ -670,6 +675,7 @@ void mpf_model_lane(int64_t pc, int insn, int priv, int64_t va, int64_t value) {
       record_t *r = &m.rec[m.rec_count++];
       made = r;
       memset(r, 0, sizeof(*r));
+      r->pc = (uint64_t)pc;
       r->hash = hash;
       r->va = (uint64_t)va;
       r->value = (uint64_t)value;
@@ -735,7 +741,10 @@ void mpf_model_group_end(void) {
   // an op sees the observations of older lanes of its own group, not of younger ones
   for (int i = 0; i < m.rec_count; i++) {
     if (m.rec[i].obs.valid && m.rec[i].obs.hash != m.rec[i].hash) ob_insert(&m.rec[i].obs);
+    m.pc_current = pc_stat_index(m.rec[i].pc);
+    m.pc_stat[m.pc_current].records++;
     verdict_t v = stride_step(&m.rec[i]);
+    if (v.conf) m.pc_stat[m.pc_current].confident++;
     if (m.rec[i].is_int) link_op(&m.rec[i], &v);
   }
 }
@@ -752,9 +761,7 @@ enum {
   STAT_MATCHED = 4,
   STAT_ALLOWED = 8,
   STAT_ALLOWED_MATCHED,
-  STAT_STRIDE_EXACT,
-  STAT_RUNAHEAD_SURE,
-  STAT_L_SET,
+  STAT_L_SET = 12,
   STAT_UNL_CONSUMERS,
   STAT_OPTIONAL,
 };
@@ -767,10 +774,6 @@ int64_t mpf_model_stat(int which) {
       return (int64_t)m.allowed_total;
     case STAT_ALLOWED_MATCHED:
       return (int64_t)m.allowed_matched;
-    case STAT_STRIDE_EXACT:
-      return m.stride_exact;
-    case STAT_RUNAHEAD_SURE:
-      return (int64_t)m.runahead_sure;
     case STAT_L_SET:
       return (int64_t)unl_l_count();
     case STAT_UNL_CONSUMERS:
@@ -779,6 +782,44 @@ int64_t mpf_model_stat(int which) {
       return (int64_t)m.optional;
     default:
       return 0;
+  }
+}
+
+int mpf_model_pc_count(void) { return m.pc_count; }
+
+enum {
+  PC_STAT_PC,
+  PC_STAT_RECORDS,
+  PC_STAT_CONFIDENT,
+  PC_STAT_EXPECTED,
+  PC_STAT_MATCHED,
+  PC_STAT_ALLOWED_MATCHED,
+  PC_STAT_RUNAHEAD,
+  PC_STAT_VREAD_MATCHED,
+};
+
+int64_t mpf_model_pc_stat(int index, int which) {
+  if (index < 0 || index >= m.pc_count) return -1;
+  const pc_stat_t *p = &m.pc_stat[index];
+  switch (which) {
+    case PC_STAT_PC:
+      return (int64_t)p->pc;
+    case PC_STAT_RECORDS:
+      return (int64_t)p->records;
+    case PC_STAT_CONFIDENT:
+      return (int64_t)p->confident;
+    case PC_STAT_EXPECTED:
+      return (int64_t)p->expected;
+    case PC_STAT_MATCHED:
+      return (int64_t)p->matched;
+    case PC_STAT_ALLOWED_MATCHED:
+      return (int64_t)p->allowed_matched;
+    case PC_STAT_RUNAHEAD:
+      return (int64_t)p->runahead;
+    case PC_STAT_VREAD_MATCHED:
+      return (int64_t)p->vread_matched;
+    default:
+      return -1;
   }
 }
 

@@ -81,8 +81,6 @@ package tb_pkg;
   localparam int StatMatched = 4;
   localparam int StatAllowed = 8;
   localparam int StatAllowedMatched = 9;
-  localparam int StatStrideExact = 10;
-  localparam int StatRunaheadSure = 11;
   localparam int StatLSet = 12;
   localparam int StatUnlConsumers = 13;
   localparam int StatOptional = 14;
