@@ -78,6 +78,11 @@ Design
        stride prefetch and no run-ahead read. Run-ahead producers whose
        entry returns to the cache lose their run-ahead flag and issue stride
        prefetches that the model holds back.
+   * - ``stride_table`` fails on the training-cache stride table
+     - Of 7,517 stride prefetches counted by hand, 287 issue and 8,283
+       records are dropped (``DROP_STRIDE_QUEUE``), 18 of the 44 strided
+       loads get no prefetch, and the hot loads of the shared set carry ways
+       in ``pf_id`` that least recently used replacement does not give.
    * - ``kernel_spmv8_rows`` overflows the observation buffer
      - Every ``col_idx`` and ``val`` load of a row is a consumer of
        ``row_ptr[i]``, so 16 observations wait for the next row's op beside

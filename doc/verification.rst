@@ -354,6 +354,16 @@ Tests
        APB read in the first cycle after it are taken, the old answer is
        counted as unmatched, no line from before the reset issues, and a new
        link trains and prefetches.
+   * - ``stride_table``
+     - Stride source only, ``D = 4``, 300 rounds of 40 loads in 40 sets with
+       strides from -72 to 4096, three hot loads of one set beside three cold
+       ones that take turns in its fourth way, and one load retired twice per
+       group. The stride prefetches are also counted by hand from the update
+       rule (the fifth record of a load is its first confident one, cold loads
+       are never confident because least recently used replacement evicts
+       them), and both the model's expected count and the issued prefetches
+       plus the candidate drops must equal it. ``DROP_STRIDE_QUEUE`` is 0 and
+       the per-PC check of the kernels below passes for all 44 strided loads.
    * - ``kernel_*``
      - SpMV, list, tree, hash, index sort and dense stride traces. Training
        drops (``DROP_RECORD``, ``DROP_LINK_QUEUE``, ``DROP_STRIDE_QUEUE``,

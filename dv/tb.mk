@@ -14,7 +14,7 @@ TB_TRACES := $(BUILD)/traces
 TOP_DIRECTED := same_cycle_raw four_lane_chain beta_wrap page_cross noncanon_null dropped_producer \
 	one_pc_loop one_bank_loop switch_traffic reset_traffic first_cycle priv_perm backpressure \
 	switch_inflight chase_timeout list_walk list_cyclic list_null noise latency apb_regs \
-	four_loads withdraw reset_request
+	four_loads withdraw reset_request stride_table
 TOP_KERNELS := kernel_spmv kernel_list kernel_tree kernel_hash kernel_isort kernel_stride \
 	kernel_spmv8 kernel_spmv8_rows kernel_colscan
 TOP_SYNTHETIC := trace_rand_values trace_null_lists trace_cyclic_lists trace_noncanonical \
@@ -22,7 +22,7 @@ TOP_SYNTHETIC := trace_rand_values trace_null_lists trace_cyclic_lists trace_non
 TOP_TESTS := $(TOP_DIRECTED) $(TOP_KERNELS) $(TOP_SYNTHETIC)
 
 # failing tests listed in doc/known_issues.rst, run and reported but kept out of the verdict
-TOP_KNOWN_FAIL := kernel_spmv8 kernel_spmv8_rows kernel_colscan
+TOP_KNOWN_FAIL := stride_table kernel_spmv8 kernel_spmv8_rows kernel_colscan
 
 TB_VFLAGS := --binary --timing --assert -j $(NPROC) --x-initial unique --x-assign unique \
 	--timescale 1ns/1ps --output-split 8000 --output-split-cfuncs 1000 -Wno-fatal -Wno-lint -Wno-style --top-module tb_top -Mdir $(TB_DIR) -o Vtb_top \

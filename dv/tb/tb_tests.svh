@@ -1177,7 +1177,7 @@ int selected = -1;
 
 function automatic int test_number(string name);
   foreach (test_names[i]) if (test_names[i] == name) return i;
-  if (is_stride_kernel(name)) return 102;
+  if (stride_test_number(name) > 0) return stride_test_number(name);
   if (name.len() > 7 && name.substr(0, 6) == "kernel_") return 100;
   if (name.len() > 6 && name.substr(0, 5) == "trace_") return 101;
   return -1;

@@ -29,9 +29,10 @@ typedef struct {
 // load per column in colscan
 stride_kernel_t stride_kernels[3] = '{'{"spmv8", 20}, '{"spmv8_rows", 21}, '{"colscan", 12}};
 
-function automatic bit is_stride_kernel(string name);
-  foreach (stride_kernels[i]) if (name == {"kernel_", stride_kernels[i].name}) return 1'b1;
-  return 1'b0;
+function automatic int stride_test_number(string name);
+  if (name == "stride_table") return 103;
+  foreach (stride_kernels[i]) if (name == {"kernel_", stride_kernels[i].name}) return 102;
+  return -1;
 endfunction
 
 function automatic int stride_kernel_pcs(string kernel);
@@ -43,7 +44,7 @@ endfunction
 // Every strided load PC must show stride prefetches matched to its own model candidates. A
 // producer that the model runs ahead for most of its confident records has its stride
 // candidates held back, so its run-ahead value reads count instead.
-task automatic check_stride_pcs(string kernel);
+task automatic check_stride_pcs(string kernel, int minimum);
   int strided = 0;
   int covered = 0;
   int run_ahead = 0;
@@ -81,12 +82,112 @@ task automatic check_stride_pcs(string kernel);
            strided, run_ahead, covered);
   $display("RESULT %s: model DROP_OB_EXPIRE %0d", test_name, mpf_model_counter(
            `MPF_CNT_DROP_OB_EXPIRE));
-  expect_ge("strided load PCs", strided, stride_kernel_pcs(kernel));
+  expect_ge("strided load PCs", strided, minimum);
+endtask
+
+// directed stride table test
+
+localparam longint unsigned StrideData = 64'h0000_0020_0000_0000;
+localparam longint unsigned StrideCode = 64'h0000_0000_0002_0000;
+localparam int StrideRounds = 300;
+localparam int StrideSet = 50;
+
+typedef struct {
+  longint unsigned pc;
+  longint unsigned base;
+  longint stride;
+  int records;
+} stride_load_t;
+
+// Prefetches of one load PC by hand, with no table conflict: the fifth record is the first
+// confident one, and each later one prefetches when its target line differs from the line
+// of a + (D - 1) * stride.
+function automatic longint stride_hand_count(stride_load_t load, int d);
+  longint count = 0;
+  for (int r = 4; r < load.records; r++) begin
+    longint unsigned va = load.base + 64'(longint'(r) * load.stride);
+    longint unsigned target = va + 64'(longint'(d) * load.stride);
+    longint unsigned previous = va + 64'(longint'(d - 1) * load.stride);
+    if (r == 4 || target >> 6 != previous >> 6) count++;
+  end
+  return count;
+endfunction
+
+function automatic longint unsigned stride_va(stride_load_t load, int r);
+  return load.base + 64'(longint'(r) * load.stride);
+endfunction
+
+// Forty loads in forty sets, three hot and three cold loads of one set, and one load that
+// retires twice per group. The cold loads take turns in the fourth way, so least recently
+// used replacement keeps the hot ones, which a fill-order replacement would not.
+task automatic test_stride_table();
+  stride_load_t loads[$];
+  stride_load_t twice;
+  longint strides[8] = '{8, 16, 24, 64, 200, -8, -72, 4096};
+  longint hand = 0;
+  int d = 4;
+  start();
+  configure(CtrlEn | CtrlStride, d);
+
+  for (int k = 0; k < 40; k++) begin
+    stride_load_t load;
+    load.pc = StrideCode + 64'(4 * k);
+    load.stride = strides[k%8];
+    load.base = StrideData + 64'(k) * 64'h0080_0000 + 64'h0040_0000;
+    load.records = StrideRounds;
+    loads.push_back(load);
+  end
+  for (int j = 0; j < 6; j++) begin
+    stride_load_t load;
+    load.pc = StrideCode + 64'(j + 1) * 64'h1000 + 64'(4 * StrideSet);
+    load.stride = 64'(8 * (j + 1));
+    load.base = StrideData + 64'(40 + j) * 64'h0080_0000;
+    load.records = j < 3 ? StrideRounds : StrideRounds / 3;
+    loads.push_back(load);
+  end
+  twice.pc = StrideCode + 64'(4 * (StrideSet + 4));
+  twice.stride = 8;
+  twice.base = StrideData + 64'd48 * 64'h0080_0000;
+  twice.records = 2 * StrideRounds;
+
+  foreach (loads[i])
+    map_region(1, loads[i].base - 64'h10_0000,
+               longint'(loads[i].records + 32) * 4096 + 64'h20_0000);
+  map_region(1, twice.base, longint'(twice.records + 32) * 8);
+
+  for (int r = 0; r < StrideRounds; r++) begin
+    for (int k = 0; k < 43; k++)
+    push_insn(loads[k].pc, op_ld(5, 10, 0), 2'b00, stride_va(loads[k], r), rnd64());
+    push_insn(loads[43+r%3].pc, op_ld(5, 10, 0), 2'b00, stride_va(loads[43+r%3], r / 3), rnd64());
+    push_insn(twice.pc, op_ld(6, 11, 0), 2'b00, stride_va(twice, 2 * r), rnd64());
+    push_insn(twice.pc + 4, op_addi(11, 11, 8));
+    push_insn(twice.pc, op_ld(6, 11, 0), 2'b00, stride_va(twice, 2 * r + 1), rnd64());
+    push_insn(twice.pc + 4, op_addi(11, 11, 8));
+  end
+
+  for (int k = 0; k < 43; k++) hand += stride_hand_count(loads[k], d);
+  hand += stride_hand_count(twice, d);
+  check_end();
+  expect_eq("DROP_STRIDE_QUEUE", counter_value[`MPF_CNT_DROP_STRIDE_QUEUE], 0);
+  expect_eq("model stride candidates against the hand count", mpf_model_stat(StatExpected + 3),
+            hand);
+  expect_eq("stride prefetches issued or dropped", issued[`MPF_REQ_PF_L2] + candidate_drops(),
+            hand);
+  $display("MEASURE stride_table: %0d stride prefetches by hand, %0d issued, %0d dropped", hand,
+           issued[`MPF_REQ_PF_L2], candidate_drops());
+  check_stride_pcs("stride_table", 44);
 endtask
 
 initial begin
   wait (selected == 102);
   test_kernel(test_name.substr(7, test_name.len() - 1));
-  check_stride_pcs(test_name.substr(7, test_name.len() - 1));
+  check_stride_pcs(test_name.substr(7, test_name.len() - 1), stride_kernel_pcs(
+                   test_name.substr(7, test_name.len() - 1)));
+  finish_test();
+end
+
+initial begin
+  wait (selected == 103);
+  test_stride_table();
   finish_test();
 end
