@@ -74,15 +74,17 @@ Design
        on the training-cache stride table
      - With 26, 27 and 19 load PCs in the loop, records miss the 16-entry
        training cache, so ``DROP_STRIDE_QUEUE`` counts 14,683, 15,838 and
-       7,197 training drops, and two, one and four strided load PCs get no
-       stride prefetch and no run-ahead read. Run-ahead producers whose
+       7,197 training drops, and only 12 of 20 and 13 of 21 strided load PCs
+       of the SpMV kernels pass the per-PC check. Run-ahead producers whose
        entry returns to the cache lose their run-ahead flag and issue stride
-       prefetches that the model holds back.
+       prefetches that the model holds back, with ways that least recently
+       used replacement does not give.
    * - ``stride_table`` fails on the training-cache stride table
-     - Of 7,517 stride prefetches counted by hand, 287 issue and 8,283
-       records are dropped (``DROP_STRIDE_QUEUE``), 18 of the 44 strided
-       loads get no prefetch, and the hot loads of the shared set carry ways
-       in ``pf_id`` that least recently used replacement does not give.
+     - Of 7,517 stride prefetches counted by hand, 287 issue and 13 are
+       dropped, 8,283 records are dropped (``DROP_STRIDE_QUEUE``), no
+       strided load passes the per-PC check, and the hot loads of the shared
+       set carry ways in ``pf_id`` that least recently used replacement does
+       not give.
    * - ``kernel_spmv8_rows`` overflows the observation buffer
      - Every ``col_idx`` and ``val`` load of a row is a consumer of
        ``row_ptr[i]``, so 16 observations wait for the next row's op beside
@@ -151,6 +153,20 @@ Verification
        are checked as allowed by the model but not as expected, so the
        top-level tests with chasing on check that every request is legal
        much more strongly than that nothing was lost.
+   * - Per-PC stride check of the kernels
+     - An expected stride candidate that never issued counts as a duplicate
+       when any request of the test fetched its line, whenever that was, and
+       a run-ahead producer passes when any request fetched one of its lines
+       before it retired, which may be a request of a neighbouring PC. The
+       check therefore shows that every strided PC's lines were prefetched,
+       not that each PC's own candidates were issued, and the exact count is
+       checked only in ``stride_table``.
+   * - D limit in the model
+     - The model does not follow the accuracy monitor's D limit. It allows
+       the stride candidates of 512 cycles around a stride request issued at
+       another distance, so a change that shows no such request, or a
+       window too short, can still fail a test, and while the window lasts
+       lost stride candidates are not checked.
    * - ``mpf_req`` unit paths
      - ``mpf_req`` has no testbench of its own. Prefetch-to-L1 through it, a
        translated value read waiting on an outstanding read of its line, the

@@ -145,7 +145,10 @@ set. The split is:
      - Expected when the entry's run-ahead flag has not changed and no
        context switch has come in the last 8 cycles, and the eligibility of
        the entry's previous record is known the same way. Otherwise allowed,
-       for every ``D`` from 1 to 16.
+       for every ``D`` from 1 to 16. A stride request that matches only a
+       target at a distance other than ``LIMITS.D`` shows that the accuracy
+       monitor has moved the D limit, and the stride candidates of the 512
+       cycles before it and after it are then allowed only.
    * - Run-ahead
      - Allowed: value reads at ``a + K * stride`` for ``K`` from 1 to 16, and
        each predicting slot's ``alpha * v + beta`` on the word read there.
@@ -372,13 +375,18 @@ Tests
        Retire stalls are 0 by construction.
    * - ``kernel_spmv8``, ``kernel_spmv8_rows``, ``kernel_colscan``
      - SpMV unrolled by 8 (26 and 27 load PCs in the loop) and a
-       twelve-column scan (19 load PCs), with the ``kernel_*`` checks above. In addition, every
-       *strided* load PC (at least 64 records, at least half of them
-       stride-confident in the model) must have a stride prefetch matched to
-       one of its own expected candidates. A producer that the model runs
-       ahead on at least half of its confident records has its stride
-       candidates held back by the run-ahead flag, so a value read or stride
-       prefetch matched to it counts instead. The number of strided PCs
+       twelve-column scan (19 load PCs), with the ``kernel_*`` checks above.
+       In addition, every *strided* load PC (at least 64 records, at least
+       half of them stride-confident in the model) must have prefetches of
+       its own lines. Its expected stride candidates are split into those
+       issued with its own ``pf_id``, duplicates (never issued, on a line
+       that another request fetched, so the filter dropped them) and the
+       rest, which must not exceed the candidate drops of reasons other than
+       the filter. Issued plus duplicates must not be 0. A producer that the
+       model runs ahead on at least half of its confident records has its
+       stride candidates held back by the run-ahead flag, so a value read or
+       prefetch matched to it, or a line of its own requested before it
+       retired, counts instead. The number of strided PCs
        must reach the count in the kernel's source (20 for ``spmv8`` and 21
        for ``spmv8_rows``, counting the two loads of the result check, and 12
        for ``colscan``). One ``RESULT`` line per strided PC and a ``MEASURE``

@@ -8,6 +8,8 @@
 #define UNSURE_CYCLES 8
 #define HOP_CHAIN_MAX 64
 #define K_RANGE 16
+#define D_WINDOW 512
+#define ALLOWED_AT_D (1ull << 40)
 
 enum { SRC_VREAD, SRC_CHASE, SRC_DIRECT, SRC_STRIDE, NUM_SRC };
 
@@ -61,6 +63,8 @@ typedef struct {
   uint64_t allowed_matched;
   uint64_t runahead;
   uint64_t vread_matched;
+  uint64_t duplicate;
+  uint64_t ahead;
 } pc_stat_t;
 
 typedef struct {
@@ -114,10 +118,12 @@ static struct {
   uint64_t use_count;
 
   map_t pc_map;
+  map_t requested;
   pc_stat_t *pc_stat;
   int pc_count;
   int pc_size;
   int pc_current;
+  uint64_t d_unsure_until;
 
   link_entry_t link[512];
   int hop_seen[512];
@@ -184,7 +190,7 @@ static void allow_cand(int type, uint64_t va, int pf_id) {
   uint64_t line = (va >> 6) & ((1ull << 58) - 1);
   uint64_t *slot = map_insert(&m.allowed, cand_key(m.epoch, type, line, pf_id));
   if (*slot == 0) m.allowed_total++;
-  *slot = (uint64_t)m.pc_current + 1;
+  *slot = (*slot & ALLOWED_AT_D) | ((uint64_t)m.pc_current + 1);
 }
 
 static int src_of(int type, int pf_id) {
@@ -207,7 +213,25 @@ static int pc_stat_index(uint64_t pc) {
   return (int)*slot - 1;
 }
 
+// A stride prefetch issued at a distance other than LIMITS.D shows that the accuracy monitor
+// has moved the D limit. Stride candidates of the last D_WINDOW cycles and of the next ones
+// are then only allowed.
+static void stride_d_changed(void) {
+  m.d_unsure_until = m.cycle + D_WINDOW;
+  for (uint64_t i = 0; i < m.bucket_count; i++) {
+    bucket_t *b = &m.bucket[i];
+    if (b->src != SRC_STRIDE || !b->left || b->cycle + D_WINDOW < m.cycle) continue;
+    m.optional += b->left;
+    m.expected_total[SRC_STRIDE] -= b->left;
+    m.pc_stat[b->pc_index].expected -= b->left;
+    b->left = 0;
+  }
+}
+
+static uint64_t line_key(int epoch, uint64_t line) { return mix64(line ^ (uint64_t)(epoch & 0xffff) << 58) | 1; }
+
 int mpf_model_match(int min_epoch, int type, int64_t va_line, int pf_id) {
+  *map_insert(&m.requested, line_key(m.epoch, (uint64_t)va_line)) = 1;
   for (int epoch = m.epoch; epoch >= min_epoch; epoch--) {
     uint64_t key = cand_key(epoch, type, (uint64_t)va_line, pf_id);
     uint64_t *slot = map_find(&m.expected, key);
@@ -221,9 +245,11 @@ int mpf_model_match(int min_epoch, int type, int64_t va_line, int pf_id) {
   for (int epoch = m.epoch; epoch >= min_epoch; epoch--) {
     uint64_t *slot = map_find(&m.allowed, cand_key(epoch, type, (uint64_t)va_line, pf_id));
     if (slot) {
+      int pc_index = (int)((*slot & (ALLOWED_AT_D - 1)) - 1);
       m.allowed_matched++;
-      if (src_of(type, pf_id) == SRC_STRIDE) m.pc_stat[*slot - 1].allowed_matched++;
-      if (type == REQ_VREAD) m.pc_stat[*slot - 1].vread_matched++;
+      if (src_of(type, pf_id) == SRC_STRIDE) m.pc_stat[pc_index].allowed_matched++;
+      if (src_of(type, pf_id) == SRC_STRIDE && !(*slot & ALLOWED_AT_D)) stride_d_changed();
+      if (type == REQ_VREAD) m.pc_stat[pc_index].vread_matched++;
       return MATCH_ALLOWED;
     }
   }
@@ -282,13 +308,15 @@ static void stride_candidate(verdict_t *v, const record_t *r, stride_entry_t *e,
   int pf_id = v->set << 2 | v->way;
   for (int d = 1; d <= 16; d++) {
     i128 target = (i128)(int64_t)r->va + (i128)d * v->stride;
-    if (fits64(target)) allow_cand(REQ_PF_L2, (uint64_t)target, pf_id);
+    if (!fits64(target)) continue;
+    allow_cand(REQ_PF_L2, (uint64_t)target, pf_id);
+    if (d == m.d) *map_find(&m.allowed, cand_key(m.epoch, REQ_PF_L2, ((uint64_t)target >> 6) & ((1ull << 58) - 1), pf_id)) |= ALLOWED_AT_D;
   }
   uint64_t target = (uint64_t)((i128)(int64_t)r->va + (i128)m.d * v->stride);
   uint64_t previous = (uint64_t)((i128)(int64_t)r->va + (i128)(m.d - 1) * v->stride);
   int repeat = e->eligible && e->d == m.d && target >> 6 == previous >> 6;
   if (repeat && e->eligible_known) return;
-  if (expected && e->eligible_known && m.strict_stride) {
+  if (expected && e->eligible_known && m.strict_stride && m.cycle >= m.d_unsure_until) {
     expect_cand(SRC_STRIDE, REQ_PF_L2, target, pf_id);
     m.pc_stat[m.pc_current].expected++;
   } else {
@@ -620,6 +648,7 @@ void mpf_model_reset(void) {
   map_clear(&m.expected);
   map_clear(&m.allowed);
   map_clear(&m.pc_map);
+  map_clear(&m.requested);
   free(m.bucket);
   free(m.pc_stat);
   int epoch = m.epoch;
@@ -743,6 +772,7 @@ void mpf_model_group_end(void) {
     if (m.rec[i].obs.valid && m.rec[i].obs.hash != m.rec[i].hash) ob_insert(&m.rec[i].obs);
     m.pc_current = pc_stat_index(m.rec[i].pc);
     m.pc_stat[m.pc_current].records++;
+    if (map_find(&m.requested, line_key(m.epoch, (m.rec[i].va >> 6) & ((1ull << 58) - 1)))) m.pc_stat[m.pc_current].ahead++;
     verdict_t v = stride_step(&m.rec[i]);
     if (v.conf) m.pc_stat[m.pc_current].confident++;
     if (m.rec[i].is_int) link_op(&m.rec[i], &v);
@@ -785,7 +815,17 @@ int64_t mpf_model_stat(int which) {
   }
 }
 
-int mpf_model_pc_count(void) { return m.pc_count; }
+// An expected stride candidate that never issued, on a line that some request did fetch, was
+// a duplicate of that request and met the filter.
+int mpf_model_pc_count(void) {
+  for (int i = 0; i < m.pc_count; i++) m.pc_stat[i].duplicate = 0;
+  for (uint64_t i = 0; i < m.bucket_count; i++) {
+    const bucket_t *b = &m.bucket[i];
+    if (b->src == SRC_STRIDE && b->left && map_find(&m.requested, line_key(b->epoch, b->line)))
+      m.pc_stat[b->pc_index].duplicate += b->left;
+  }
+  return m.pc_count;
+}
 
 enum {
   PC_STAT_PC,
@@ -796,6 +836,8 @@ enum {
   PC_STAT_ALLOWED_MATCHED,
   PC_STAT_RUNAHEAD,
   PC_STAT_VREAD_MATCHED,
+  PC_STAT_DUPLICATE,
+  PC_STAT_AHEAD,
 };
 
 int64_t mpf_model_pc_stat(int index, int which) {
@@ -818,6 +860,10 @@ int64_t mpf_model_pc_stat(int index, int which) {
       return (int64_t)p->runahead;
     case PC_STAT_VREAD_MATCHED:
       return (int64_t)p->vread_matched;
+    case PC_STAT_DUPLICATE:
+      return (int64_t)p->duplicate;
+    case PC_STAT_AHEAD:
+      return (int64_t)p->ahead;
     default:
       return -1;
   }

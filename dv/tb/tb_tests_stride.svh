@@ -14,6 +14,8 @@ localparam int PcStatMatched = 4;
 localparam int PcStatAllowedMatched = 5;
 localparam int PcStatRunahead = 6;
 localparam int PcStatVreadMatched = 7;
+localparam int PcStatDuplicate = 8;
+localparam int PcStatAhead = 9;
 
 // A load PC is strided when at least half of its records, and at least this many, were
 // stride-confident in the model.
@@ -41,13 +43,16 @@ function automatic int stride_kernel_pcs(string kernel);
   return 0;
 endfunction
 
-// Every strided load PC must show stride prefetches matched to its own model candidates. A
-// producer that the model runs ahead for most of its confident records has its stride
-// candidates held back, so its run-ahead value reads count instead.
+// Every strided load PC must show prefetches of its own lines. A stride candidate of one PC
+// whose line another request fetched is a duplicate that met the filter, so it is explained,
+// and what is left unexplained for any one PC cannot exceed the drops of other reasons. A
+// producer that the model runs ahead on at least half of its confident records has its stride
+// candidates held back, so value reads or prefetches of its lines ahead of it count instead.
 task automatic check_stride_pcs(string kernel, int minimum);
   int strided = 0;
   int covered = 0;
   int run_ahead = 0;
+  longint other_drops = candidate_drops() - counter_value[`MPF_CNT_DROP_FILTER];
   for (int i = 0; i < mpf_model_pc_count(); i++) begin
     longint pc = mpf_model_pc_stat(i, PcStatPc);
     longint records = mpf_model_pc_stat(i, PcStatRecords);
@@ -57,25 +62,32 @@ task automatic check_stride_pcs(string kernel, int minimum);
     longint allowed = mpf_model_pc_stat(i, PcStatAllowedMatched);
     longint runahead = mpf_model_pc_stat(i, PcStatRunahead);
     longint reads = mpf_model_pc_stat(i, PcStatVreadMatched);
+    longint duplicate = mpf_model_pc_stat(i, PcStatDuplicate);
+    longint ahead = mpf_model_pc_stat(i, PcStatAhead);
+    longint unexplained = expected - matched - duplicate;
     bit producer = 2 * runahead >= confident;
     bit ok;
 
     if (records < StridedMinRecords || 2 * confident < records) continue;
     strided++;
     if (producer) run_ahead++;
-    ok = producer ? reads + matched + allowed > 0 : expected > 0 && matched > 0;
+    if (producer) ok = matched + allowed + reads + ahead > 0;
+    else ok = matched + duplicate > 0 && unexplained <= other_drops;
     if (ok) covered++;
     $display(
-        "RESULT %s: pc 0x%0h records %0d confident %0d stride expected %0d issued %0d (%0d more allowed), run-ahead %0d, value reads %0d%s",
-        test_name, pc, records, confident, expected, matched, allowed, runahead, reads,
-        ok ? "" : ", no prefetch");
+        "RESULT %s: pc 0x%0h records %0d confident %0d, stride expected %0d issued %0d duplicate %0d (%0d more allowed), run-ahead %0d reads %0d, lines requested ahead %0d%s",
+        test_name, pc, records, confident, expected, matched, duplicate, allowed, runahead, reads,
+        ahead, ok ? "" : ", not covered");
     if (!ok)
       fail($sformatf(
-           "strided load pc 0x%0h: %0d confident records, %0d stride prefetches expected, none issued%s",
+           "strided load pc 0x%0h: %0d stride prefetches expected, %0d issued, %0d duplicates, %0d unexplained (other drops %0d)%s",
            pc,
-           confident,
            expected,
-           producer ? " and no run-ahead value read" : ""
+           matched,
+           duplicate,
+           unexplained,
+           other_drops,
+           producer ? ", run ahead with no read or prefetch of its lines" : ""
            ));
   end
   $display("MEASURE kernel %s: %0d strided load PCs (%0d run ahead), %0d with prefetches", kernel,
