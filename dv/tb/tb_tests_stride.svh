@@ -1,4 +1,4 @@
-// per-PC stride checks on kernels with more load PCs than the old training cache held
+// stride table tests
 
 import "DPI-C" function int mpf_model_pc_count();
 import "DPI-C" function longint mpf_model_pc_stat(
