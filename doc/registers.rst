@@ -69,8 +69,8 @@ A read that fails returns zero, and a write that fails changes nothing.
      - RO
      - ``0x4d500100``
      - Block identifier.
-   * - ``0x100`` to ``0x19c``
-     - ``CNT[0..39]``
+   * - ``0x100`` to ``0x1b0``
+     - ``CNT[0..44]``
      - RO
      - ``0x00000000``
      - Event counters, ``CNT[n]`` at ``0x100 + 4 * n``.
