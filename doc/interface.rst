@@ -351,32 +351,63 @@ Prediction rules
 Stride table
 ~~~~~~~~~~~~
 
-The stride table has 256 entries, 64 sets of 4 ways, each with a 10-bit tag,
-the last VA (bits 47:0), a 24-bit signed stride and a 2-bit confidence ``Q``.
-Training runs in a 16-entry cache of recently used entries in front of the
-table. For a record with address ``a`` that finds its entry, ``S = a - last``.
-A difference outside the 24-bit signed range is a mismatch, and such a
-difference is stored saturated (``0x7fffff`` or ``0x800000``), so it never
-matches later.
+The stride table has 256 entries, 64 sets of 4 ways, indexed by the PC hash.
+An entry holds a 10-bit tag, the last VA (bits 47:0), a 24-bit signed stride,
+a 2-bit confidence ``Q``, a run-ahead flag and the state of its last target
+(an eligible bit and the distance ``D`` it used). Every record looks up the
+entry of its PC in the whole table and trains it. No record is dropped, at
+any rate up to two records per cycle and for any mix of PCs. Records are
+applied in retire order, lane 0 before lane 1 within a cycle, and a record
+sees the updates of every older record, including the other lane of its
+cycle.
 
-* Match (``S == stride``): ``Q`` increments, saturating at 3.
-* Mismatch: ``Q`` decrements, saturating at 0, and ``stride = S`` unless ``Q``
-  was 3 before the update.
-* ``last = a`` in both cases.
+For a record with address ``a`` that finds its entry (a *hit*), the
+difference is ``S = (a[47:0] - last) mod 2^48``, read as a signed 48-bit
+number. ``S`` is in range when ``-2^23 <= S < 2^23``, and it *matches* when
+it is in range and equals the stride.
 
-A record that misses the cache allocates or refills its entry (a new entry has
-``Q = 0`` and stride 0) and is not stride-confident. A record is
-*stride-confident* when it hit, ``Q`` was 2 or 3 before the update, ``S``
-matched and the stride is non-zero. Two records of one PC in one cycle are
-applied in order.
+* Match: ``Q`` increments, saturating at 3.
+* Mismatch: ``Q`` decrements, saturating at 0, and the stride takes ``S``
+  unless ``Q`` was 3 before the update. An ``S`` out of range is stored
+  saturated (``0x7fffff`` when positive, ``0x800000`` when negative). A later
+  in-range difference of exactly that value matches it.
+* ``last = a[47:0]`` in both cases.
 
-A stride-confident load that is not being run ahead produces one prefetch to
-the L2 at ``a + D * stride``, with ``D`` from ``LIMITS.D`` clamped by the
-accuracy monitor, and only when that line differs from the line produced for
-the previous instance of the load. The last line is kept with the entry in the training
-cache, so an entry evicted and refilled may repeat its line once (the filter
-then drops it). ``CTRL.STRIDE_EN`` gates stride candidates at the checks
-only, so training and verdicts go on while it is clear.
+A record that finds no entry (a *miss*) allocates one. The way taken is the
+lowest-numbered invalid way of the set, or else the least recently used way.
+The new entry has the record's tag, ``last = a[47:0]``, stride 0, ``Q = 0``,
+the run-ahead flag clear and the eligible bit clear. Every record, hit or
+miss, makes its way the most recently used of its set. Reset invalidates
+every entry and sets the recency order of each set to ways 0, 1, 2, 3 from
+least to most recent. A context switch keeps the table.
+
+A record is *stride-confident* when it hit, ``Q`` was 2 or 3 before the
+update, ``S`` matched and the stride is non-zero. Its verdict (confident, and
+the stride before the update, or 0 on a miss) reaches the link table two
+cycles after the record, for every record.
+
+A stride-confident record whose entry has the run-ahead flag clear is
+*eligible*, and its target is ``T = a + D * stride``, computed at full width
+from the 64-bit ``a`` with ``D`` from ``LIMITS.D`` clamped by the accuracy
+monitor. An eligible record produces one prefetch to the L2 at ``T`` unless
+the previous record of the same entry was also eligible with the same ``D``
+and ``T[63:6]`` equals ``(a + (D - 1) * stride)[63:6]``, the line that the
+previous record targeted. Its ``pf_id`` is ``{1'b0, 3'b000, set, way}``. A
+``T`` that does not fit 64-bit signed is still produced and is dropped at
+the canonical check. Each record writes its own eligible bit and ``D`` into
+the entry, so a record that was not eligible (not confident, or run ahead)
+lets the next eligible record produce its target. ``CTRL.STRIDE_EN`` gates
+stride candidates at the checks only, so training and verdicts go on while
+it is clear.
+
+The run-ahead flag is set and cleared by the run-ahead notices of the link
+table (one per stride-confident producer op, ``on`` when the op allocated a
+run-ahead entry). A notice in cycle ``n`` is applied at the end of cycle
+``n + 1`` to the entry that holds its hash in the table written by records of
+cycle ``n - 2`` and older. A notice for a hash not found there is ignored.
+Records of cycle ``n + 1`` and older use the old flag. When a record of
+cycle ``n - 1`` allocates the way that the notice found, the allocation wins
+and the flag is clear.
 
 Link table
 ~~~~~~~~~~
