@@ -65,15 +65,6 @@ Design
 
    * - Item
      - Reason
-   * - Stride training cache of 16 entries
-     - A loop with more than 16 load PCs misses the training cache on every
-       record, so its loads get no stride verdict and no run-ahead. The 1R1W
-       stride RAM gives one refill and one write-back per cycle, which
-       sustained misses on both lanes exceed.
-   * - Stride miss file
-     - A fifth consecutive cycle in which both records miss on new PCs drops
-       a training record (``stride.rst`` gives the exact condition). No
-       kernel reaches it.
    * - Micro-TLB not tagged with the ASID
      - The micro-TLB assumes the ASID changes only with a context switch
        event, as ``interface.rst`` requires of the core.

@@ -6,7 +6,9 @@ rtl/mpf_dep_order.v
 rtl/mpf_dep_select.v
 rtl/mpf_dep.v
 rtl/mpf_stride_diff.v
-rtl/mpf_stride_fill.v
+rtl/mpf_stride_read.v
+rtl/mpf_stride_match.v
+rtl/mpf_stride_update.v
 rtl/mpf_stride_cand.v
 rtl/mpf_stride.v
 rtl/mpf_link_queue.v

@@ -1,8 +1,6 @@
 `include "mpf_defs.vh"
 
 module mpf_stride_cand #(
-    parameter integer SLOTS        = `MPF_STRIDE_CACHE_ENTRIES,
-    parameter integer SLOT_W       = 4,
     parameter integer FIFO_DEPTH   = 4,
     parameter integer FIFO_PTR_W   = 2,
     parameter integer FIFO_COUNT_W = 3
@@ -12,12 +10,12 @@ module mpf_stride_cand #(
 
     input wire [`MPF_D_W-1:0] ctrl_d,
 
-    // confident records
+    // eligible records
     input wire [                  `MPF_REC_LANES-1:0] s_valid,
+    input wire [                  `MPF_REC_LANES-1:0] s_check,
     input wire [        `MPF_REC_LANES*`MPF_VA_W-1:0] s_va,
     input wire [    `MPF_REC_LANES*`MPF_STRIDE_W-1:0] s_stride,
-    input wire [           `MPF_REC_LANES*SLOT_W-1:0] s_slot,
-    input wire [      `MPF_REC_LANES*`MPF_HASH_W-1:0] s_hash,
+    input wire [`MPF_REC_LANES*`MPF_STRIDE_SET_W-1:0] s_set,
     input wire [`MPF_REC_LANES*`MPF_STRIDE_WAY_W-1:0] s_way,
     input wire [       `MPF_REC_LANES*`MPF_GEN_W-1:0] s_gen,
 
@@ -34,27 +32,26 @@ module mpf_stride_cand #(
   localparam integer LANES = `MPF_REC_LANES;
   localparam integer VA_W = `MPF_VA_W;
   localparam integer STRIDE_W = `MPF_STRIDE_W;
-  localparam integer HASH_W = `MPF_HASH_W;
   localparam integer WAY_W = `MPF_STRIDE_WAY_W;
   localparam integer SET_W = `MPF_STRIDE_SET_W;
   localparam integer GEN_W = `MPF_GEN_W;
   localparam integer D_W = `MPF_D_W;
   localparam integer PF_ID_W = `MPF_PF_ID_W;
-  localparam integer LINE_W = `MPF_VA_LINE_W;
   localparam integer LINE_OFF_W = `MPF_LINE_OFF_W;
   localparam integer PROD_W = STRIDE_W + D_W;
   localparam integer ITEM_W = VA_W + 1 + PF_ID_W + GEN_W;
   localparam [FIFO_COUNT_W-1:0] FIFO_SIZE = FIFO_DEPTH[FIFO_COUNT_W-1:0];
 
 
-  // registered request
+  // registered request, with D sampled in the update cycle
   reg [LANES-1:0] c1_valid_reg;
+  reg [LANES-1:0] c1_check_reg;
   reg [LANES*VA_W-1:0] c1_va_reg;
   reg [LANES*STRIDE_W-1:0] c1_stride_reg;
-  reg [LANES*SLOT_W-1:0] c1_slot_reg;
-  reg [LANES*HASH_W-1:0] c1_hash_reg;
+  reg [LANES*SET_W-1:0] c1_set_reg;
   reg [LANES*WAY_W-1:0] c1_way_reg;
   reg [LANES*GEN_W-1:0] c1_gen_reg;
+  reg [D_W-1:0] c1_d_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -65,40 +62,48 @@ module mpf_stride_cand #(
   end
 
   always @(posedge clk) begin
+    c1_check_reg  <= s_check;
     c1_va_reg     <= s_va;
     c1_stride_reg <= s_stride;
-    c1_slot_reg   <= s_slot;
-    c1_hash_reg   <= s_hash;
+    c1_set_reg    <= s_set;
     c1_way_reg    <= s_way;
     c1_gen_reg    <= s_gen;
+    c1_d_reg      <= ctrl_d;
   end
 
-  // distance times stride by shift and add
+  // D * stride and (D - 1) * stride by shift and add
+  wire [D_W-1:0] d_less = c1_d_reg - 1'b1;
   reg [LANES*PROD_W-1:0] c1_product;
-  reg [PROD_W-1:0] stride_ext;
+  reg [LANES*PROD_W-1:0] c1_previous;
 
-  always @* begin : p_stride_ext
+  always @* begin : p_product
     integer i;
     integer k;
+    reg [PROD_W-1:0] stride_ext;
 
     for (i = 0; i < LANES; i = i + 1) begin
       stride_ext = {
         {D_W{c1_stride_reg[i*STRIDE_W+STRIDE_W-1]}}, c1_stride_reg[i*STRIDE_W+:STRIDE_W]
       };
       c1_product[i*PROD_W+:PROD_W] = {PROD_W{1'b0}};
+      c1_previous[i*PROD_W+:PROD_W] = {PROD_W{1'b0}};
       for (k = 0; k < D_W; k = k + 1) begin
-        if (ctrl_d[k]) begin
+        if (c1_d_reg[k]) begin
           c1_product[i*PROD_W+:PROD_W] = c1_product[i*PROD_W+:PROD_W] + (stride_ext << k);
+        end
+        if (d_less[k]) begin
+          c1_previous[i*PROD_W+:PROD_W] = c1_previous[i*PROD_W+:PROD_W] + (stride_ext << k);
         end
       end
     end
   end
 
   reg [LANES-1:0] c2_valid_reg;
+  reg [LANES-1:0] c2_check_reg;
   reg [LANES*VA_W-1:0] c2_va_reg;
   reg [LANES*PROD_W-1:0] c2_product_reg;
-  reg [LANES*SLOT_W-1:0] c2_slot_reg;
-  reg [LANES*HASH_W-1:0] c2_hash_reg;
+  reg [LANES*PROD_W-1:0] c2_previous_reg;
+  reg [LANES*SET_W-1:0] c2_set_reg;
   reg [LANES*WAY_W-1:0] c2_way_reg;
   reg [LANES*GEN_W-1:0] c2_gen_reg;
 
@@ -111,23 +116,26 @@ module mpf_stride_cand #(
   end
 
   always @(posedge clk) begin
-    c2_va_reg      <= c1_va_reg;
-    c2_product_reg <= c1_product;
-    c2_slot_reg    <= c1_slot_reg;
-    c2_hash_reg    <= c1_hash_reg;
-    c2_way_reg     <= c1_way_reg;
-    c2_gen_reg     <= c1_gen_reg;
+    c2_check_reg    <= c1_check_reg;
+    c2_va_reg       <= c1_va_reg;
+    c2_product_reg  <= c1_product;
+    c2_previous_reg <= c1_previous;
+    c2_set_reg      <= c1_set_reg;
+    c2_way_reg      <= c1_way_reg;
+    c2_gen_reg      <= c1_gen_reg;
   end
 
-  // full-width address
+  // full-width target and the line targeted by the previous record
   reg [LANES*VA_W-1:0] c2_sum;
+  reg [LANES-1:0] c2_same_line;
   reg [LANES-1:0] c2_ok;
-  reg [VA_W-1:0] addend;
-  reg [VA_W-1:0] base;
-  reg [VA_W-1:0] sum;
 
-  always @* begin : p_base
+  always @* begin : p_target
     integer i;
+    reg [VA_W-1:0] base;
+    reg [VA_W-1:0] addend;
+    reg [VA_W-1:0] sum;
+    reg [VA_W-1:0] previous;
 
     for (i = 0; i < LANES; i = i + 1) begin
       base = c2_va_reg[i*VA_W+:VA_W];
@@ -135,16 +143,20 @@ module mpf_stride_cand #(
         {(VA_W - PROD_W) {c2_product_reg[i*PROD_W+PROD_W-1]}}, c2_product_reg[i*PROD_W+:PROD_W]
       };
       sum = base + addend;
+      previous = base + {
+        {(VA_W - PROD_W) {c2_previous_reg[i*PROD_W+PROD_W-1]}}, c2_previous_reg[i*PROD_W+:PROD_W]
+      };
       c2_sum[i*VA_W+:VA_W] = sum;
+      c2_same_line[i] = (((sum ^ previous) >> LINE_OFF_W) == {VA_W{1'b0}});
       c2_ok[i] = !((base[VA_W-1] == addend[VA_W-1]) && (sum[VA_W-1] != base[VA_W-1]));
     end
   end
 
   reg [LANES-1:0] c3_valid_reg;
+  reg [LANES-1:0] c3_repeat_reg;
   reg [LANES*VA_W-1:0] c3_va_reg;
   reg [LANES-1:0] c3_ok_reg;
-  reg [LANES*SLOT_W-1:0] c3_slot_reg;
-  reg [LANES*HASH_W-1:0] c3_hash_reg;
+  reg [LANES*SET_W-1:0] c3_set_reg;
   reg [LANES*WAY_W-1:0] c3_way_reg;
   reg [LANES*GEN_W-1:0] c3_gen_reg;
 
@@ -156,66 +168,21 @@ module mpf_stride_cand #(
     end
   end
 
-  always @(posedge clk) begin
-    c3_va_reg   <= c2_sum;
-    c3_ok_reg   <= c2_ok;
-    c3_slot_reg <= c2_slot_reg;
-    c3_hash_reg <= c2_hash_reg;
-    c3_way_reg  <= c2_way_reg;
-    c3_gen_reg  <= c2_gen_reg;
-  end
-
-  // new-line check against the line last produced for the slot's entry
-  reg [SLOTS-1:0] line_valid_reg;
-  reg [LINE_W-1:0] line_reg[0:SLOTS-1];
-  reg [HASH_W-1:0] line_owner_reg[0:SLOTS-1];
-
-  reg [LANES-1:0] emit;
-  reg [LINE_W-1:0] line[0:LANES-1];
-  reg [SLOT_W-1:0] slot[0:LANES-1];
-  reg [HASH_W-1:0] hash[0:LANES-1];
-  reg same_entry;
-
-  always @* begin : p_line
+  always @(posedge clk) begin : p_c3
     integer i;
 
     for (i = 0; i < LANES; i = i + 1) begin
-      line[i] = c3_va_reg[i*VA_W+LINE_OFF_W+:LINE_W];
-      slot[i] = c3_slot_reg[i*SLOT_W+:SLOT_W];
-      hash[i] = c3_hash_reg[i*HASH_W+:HASH_W];
-      emit[i] = c3_valid_reg[i] && !(line_valid_reg[slot[i]] &&
-          (line_owner_reg[slot[i]] == hash[i]) && (line_reg[slot[i]] == line[i]));
+      c3_repeat_reg[i] <= c2_check_reg[i] && c2_same_line[i];
     end
-    same_entry = c3_valid_reg[0] && (slot[1] == slot[0]) && (hash[1] == hash[0]);
-    if (same_entry) begin
-      emit[1] = c3_valid_reg[1] && (line[1] != line[0]);
-    end
+    c3_va_reg  <= c2_sum;
+    c3_ok_reg  <= c2_ok;
+    c3_set_reg <= c2_set_reg;
+    c3_way_reg <= c2_way_reg;
+    c3_gen_reg <= c2_gen_reg;
   end
 
-  always @(posedge clk) begin : p_line_valid
-    integer i;
-
-    if (!rst_n) begin
-      line_valid_reg <= {SLOTS{1'b0}};
-    end else begin
-      for (i = 0; i < LANES; i = i + 1) begin
-        if (c3_valid_reg[i]) begin
-          line_valid_reg[slot[i]] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin : p_last_line
-    integer i;
-
-    for (i = 0; i < LANES; i = i + 1) begin
-      if (c3_valid_reg[i]) begin
-        line_reg[slot[i]] <= line[i];
-        line_owner_reg[slot[i]] <= hash[i];
-      end
-    end
-  end
+  // a target in the line of the previous record's target is not sent
+  wire [LANES-1:0] emit = c3_valid_reg & ~c3_repeat_reg;
 
   // output queue, two in and one out per cycle
   reg [ITEM_W-1:0] fifo_reg[0:FIFO_DEPTH-1];
@@ -246,7 +213,7 @@ module mpf_stride_cand #(
         c3_ok_reg[i],
         1'b0,
         3'b000,
-        hash[i][SET_W-1:0],
+        c3_set_reg[i*SET_W+:SET_W],
         c3_way_reg[i*WAY_W+:WAY_W],
         c3_gen_reg[i*GEN_W+:GEN_W]
       };

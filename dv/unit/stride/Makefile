@@ -4,9 +4,9 @@ SHELL := /bin/bash
 ROOT ?= $(abspath ../../..)
 BUILD ?= $(ROOT)/build/stride
 SEED ?= 1
-MSHRS ?= 8
 
-RTL := $(addprefix $(ROOT)/rtl/,mpf_ram_1r1w.v mpf_stride_diff.v mpf_stride_fill.v mpf_stride_cand.v mpf_stride.v)
+RTL := $(addprefix $(ROOT)/rtl/,mpf_stride_diff.v mpf_stride_read.v mpf_stride_match.v \
+	mpf_stride_update.v mpf_stride_cand.v mpf_stride.v)
 SVA := $(ROOT)/rtl/sva/mpf_stride_checker.sv
 TB := $(ROOT)/dv/unit/stride/tb_stride.sv
 
@@ -19,7 +19,7 @@ run: $(BUILD)/Vtb_stride
 $(BUILD)/Vtb_stride: $(RTL) $(SVA) $(TB) $(ROOT)/rtl/mpf_defs.vh
 	mkdir -p $(BUILD)
 	verilator --binary --timing --assert -O2 -Wno-fatal --x-initial unique --x-assign unique \
-		-I$(ROOT)/rtl $(RTL) $(SVA) $(TB) -GMSHRS=$(MSHRS) --top-module tb_stride -Mdir $(BUILD)/obj -o $@ \
+		-I$(ROOT)/rtl $(RTL) $(SVA) $(TB) --top-module tb_stride -Mdir $(BUILD)/obj -o $@ \
 		-CFLAGS -O1 >$(BUILD)/build.log 2>&1 || { tail -n 40 $(BUILD)/build.log; exit 1; }
 
 clean:
