@@ -112,17 +112,19 @@ Structures
      - 256 flops
      - Run-ahead flag per way. Cleared by reset.
    * - Read stage
-     - 2 x 450 flops
-     - The set image of each lane (four ways, recency, flags), hit and
-       match per way, forwarding difference and source.
+     - 2 x 492 + 2 flops
+     - The record, the set image of each lane (four ways, recency, flags),
+       hit, match and merge bit per way, the forwarding difference, and
+       whether the two lanes share a set or a hash.
    * - Write stage
-     - 2 x 120 flops
+     - 2 x 122 flops
      - Set, way, new entry, new recency of the set, allocation bit, hash.
    * - Candidate stages and output queue
      - about 1,000 flops
      - Three stages of two lanes, four-entry output queue.
 
-Flops come to about 25 kbit, most of it in the entry vector.
+Flops come to 25,926 in the synthesized netlist, 23,936 of them in the
+table.
 
 Pipeline
 --------
@@ -217,11 +219,10 @@ last VA, because ``S`` is needed only for the new stride.
        records of cycle ``n - 2`` and older. An allocation in the cycle of the
        flag write wins and leaves the flag clear.
 
-The run-ahead flag that a record uses is read in its read stage, or taken as
-clear when the way comes from an allocation still in the pipeline. A record
-that finds its entry allocated by a record of the last two cycles is at most
-the third record after the allocation, so it has ``Q`` below 2 or a stride
-of 0 and is never confident, and the flag does not matter for it.
+The run-ahead flag that a record uses is read in its read stage. When its way
+comes from an allocation still in the pipeline (the write-stage merge, the
+overlay or lane 0), the flag is taken as clear, because that allocation
+clears it and no notice can find the new entry before the record reads it.
 
 Candidates
 ----------
@@ -280,23 +281,104 @@ Because invalid ways are never used, every invalid way of a set is less
 recent than every valid way, so taking the least recent way is the same as
 taking the lowest-numbered invalid way first.
 
-Timing
-------
+Timing and size
+---------------
 
-The read stage is a 64:1 mux tree on a registered set index, the write-stage
-merge, 10-bit tag compares and the carry-free match test. The forwarding
-differences are 48-bit subtractions of registered VAs. The update stage has
-the longest logic: overlay selects from registered set and way compares, the
-hit and victim, the subtraction of the image's last VA for the new stride,
-and for lane 1 the compare with lane 0's new stride. Synthesis results are
-given below.
+The read stage is a 64:1 mux tree on the set index, which comes from
+registers in ``mpf_dep``, the write-stage merge, 10-bit tag compares and the
+carry-free match test. The forwarding difference is a 48-bit subtraction of
+the record's VA and a registered VA. The update stage starts from registers
+only: overlay selects from set and way compares, hit or victim, the
+subtraction of the image's last VA for the new stride, and for lane 1 the
+compare with lane 0's result. The verdict never waits for a subtraction,
+because the match of a table way was found in the read stage and the match of
+a forwarded way compares registered values.
+
+The flop table was chosen over banks of 1R1W macros because every record then
+needs no more than its own read and write port, and no write path has to be
+shown to keep up. It costs area. The table alone is 23,936 flops, and the two
+set reads and the write enables are built from standard cells.
+
+.. list-table:: ``make synth-unit UNIT=stride``, slow corner, before placement
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Worst setup slack
+     - +464 ps (input ``s_rec_hash`` to the forwarding difference)
+   * - Register to register
+     - +771 ps (candidate stage 1, ``(D - 1) * stride``)
+   * - Read stage from the inputs (set image, hits, matches)
+     - +912 ps
+   * - Update stage (``rd_*`` to ``wr_*``)
+     - +1,008 ps
+   * - Standard cells
+     - 258,237, of which 25,926 flops
+   * - Area
+     - 30,191.6 um2, no macros
+
+The stage figures were read from the same netlist with OpenSTA. The unit
+with the 16-entry training cache and the table in six ``fakeregfile_64x64``
+macros had 61,144 cells and 9,066.0 um2.
 
 Verification
 ------------
 
-The unit test is in ``dv/unit/stride`` and runs with
-``make -C dv/unit/stride`` (Verilator, assertions on, random initial state,
-fixed seed). Its reference is a table of 256 entries written from the rules
-in ``interface.rst``, applied record by record in retire order, and it
-checks the verdict and stride of every record, every candidate in order, and
-that ``DROP_STRIDE_QUEUE`` stays zero.
+The unit test is in ``dv/unit/stride`` and runs with ``make test-unit-stride``
+(Verilator, assertions on, random initial state, fixed seed). Its reference
+is a 256-entry table written from the rules in ``interface.rst``. It applies
+the records in retire order, the run-ahead notices with the timing stated
+there, and a reset at the cycle it is sampled. Every record's verdict and
+stride are compared with the reference, and the issued candidates (address,
+``va_ok``, ``pf_id`` with the way, generation) must be the expected list in
+order, less exactly the number counted in ``DROP_QUEUE_STRIDE``. Every test
+requires ``DROP_STRIDE_QUEUE`` and every other counter to stay at zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Stimulus
+   * - 64 PCs one per set
+     - 64 PCs, one in each set, interleaved at two records per cycle for 12
+       rounds. At least 512 confident verdicts.
+   * - 64 PCs with random hashes
+     - 64 distinct random hashes at two records per cycle.
+   * - 256 PCs
+     - Every way of every set in use, at two records per cycle, once with
+       the two records of a cycle in two sets and once in one set. At least
+       1,536 confident verdicts each.
+   * - Pairs in one set
+     - Two and then four PCs of one set on both lanes every cycle. Five PCs
+       of one set in rotation, which must never be confident.
+   * - One PC on both lanes
+     - A regular stride, then irregular differences (repeats, zero,
+       negative, random), with lane 1 idle one cycle in eight.
+   * - Forwarding
+     - Six PCs of one set at random distances, so entries are met one and
+       two cycles after their last record and evicted by records still in
+       the pipeline. Four PCs of one set in a fixed pattern.
+   * - Hysteresis and range
+     - Directed sequences at one and two records per cycle, differences of
+       exactly ``2^23 - 1``, ``2^23``, ``-2^23``, ``-2^23 - 1`` and larger,
+       48-bit wrap with differing upper bits, and random sequences.
+   * - Candidates
+     - Strides of 8, -8 and 24 with ``D`` changed between 1 and 16, two new
+       lines per cycle overflowing the output queue, targets that do not fit
+       64-bit signed, and the record generation.
+   * - Run-ahead notices
+     - Random notices for table PCs and absent hashes, and notices on
+       entries that are being replaced.
+   * - Reset in mid-traffic
+     - Two resets under traffic, with records in the first cycle after each.
+   * - Random streams
+     - Six phases of 16 to 64 PCs over 4 to 16 sets, random rates, strides,
+       jumps, generations, notices and ``D``.
+
+The bound checker ``rtl/sva/mpf_stride_checker.sv`` checks the verdict
+timing, tags unique within every set written, an invalid way taken first, a
+write of one way by both lanes only for one PC, the one-step movement of
+``Q``, a new entry at ``Q = 0``, and the output queue bound and drop
+condition.
