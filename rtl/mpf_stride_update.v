@@ -239,6 +239,7 @@ module mpf_stride_update #(
         from_record_0 = from_record_0 | way_from_record[w];
       end
     end
+    // every field of old_0 is zero on a miss
     way_0 = hit_0 ? hit_way_0 : oldest_way(order[0]);
     new_order_0 = touch(order[0], way_0);
 
@@ -253,7 +254,7 @@ module mpf_stride_update #(
       new_q_0 = {Q_W{1'b0}};
       new_stride_0 = {STRIDE_W{1'b0}};
     end
-    conf_0 = rd_valid[0] && hit_0 && q_0[Q_W-1] && match_0 && (stride_0 != {STRIDE_W{1'b0}});
+    conf_0 = rd_valid[0] && q_0[Q_W-1] && match_0 && (stride_0 != {STRIDE_W{1'b0}});
     eligible_0 = conf_0 && !flag_0;
   end
 
@@ -306,7 +307,7 @@ module mpf_stride_update #(
     diff_1 = from_record_1 ? forward[1][STRIDE_W-1:0] : image_diff[1][STRIDE_W-1:0];
     q_1 = old_1[Q_LSB+:Q_W];
     stride_1 = old_1[STRIDE_LSB+:STRIDE_W];
-    conf_1 = rd_valid[1] && hit_1 && q_1[Q_W-1] && match_1 && (stride_1 != {STRIDE_W{1'b0}});
+    conf_1 = rd_valid[1] && q_1[Q_W-1] && match_1 && (stride_1 != {STRIDE_W{1'b0}});
     eligible_1 = conf_1 && !flag_1;
     line_check_1 = old_1[ELIGIBLE_BIT] && (old_1[D_LSB+:D_W] == ctrl_d);
 
@@ -320,11 +321,11 @@ module mpf_stride_update #(
       old_1 = {ENTRY_W{1'b0}};
       q_1 = new_q_0;
       stride_1 = new_stride_0;
-      match_1 = (hit_0 && keep_0) ? same_as_old_0 : hit_0 ? same_as_new_0 :
+      match_1 = keep_0 ? same_as_old_0 : hit_0 ? same_as_new_0 :
           forward[1][STRIDE_W] && (forward[1][STRIDE_W-1:0] == {STRIDE_W{1'b0}});
-      flag_1 = flag_0 && hit_0;
+      flag_1 = flag_0;
       diff_1 = forward[1][STRIDE_W-1:0];
-      conf_1 = rd_valid[1] && hit_0 && keep_0 && new_q_0[Q_W-1] && same_as_old_0 &&
+      conf_1 = rd_valid[1] && keep_0 && new_q_0[Q_W-1] && same_as_old_0 &&
           (stride_0 != {STRIDE_W{1'b0}});
       eligible_1 = conf_1 && !flag_1;
       line_check_1 = eligible_0;
@@ -347,9 +348,9 @@ module mpf_stride_update #(
     way = {way_1, way_0};
     recency = {new_order_1, new_order_0};
     conf = {conf_1, conf_0};
-    verdict_stride = {hit_1 ? stride_1 : {STRIDE_W{1'b0}}, hit_0 ? stride_0 : {STRIDE_W{1'b0}}};
+    verdict_stride = {stride_1, stride_0};
     eligible = {eligible_1, eligible_0};
-    line_check = {line_check_1, old_0[ELIGIBLE_BIT] && hit_0 && (old_0[D_LSB+:D_W] == ctrl_d)};
+    line_check = {line_check_1, old_0[ELIGIBLE_BIT] && (old_0[D_LSB+:D_W] == ctrl_d)};
     entry = {
       ctrl_d,
       eligible_1,
