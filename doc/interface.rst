@@ -405,9 +405,9 @@ table (one per stride-confident producer op, ``on`` when the op allocated a
 run-ahead entry). A notice in cycle ``n`` is applied at the end of cycle
 ``n + 1`` to the entry that holds its hash in the table written by records of
 cycle ``n - 2`` and older. A notice for a hash not found there is ignored.
-Records of cycle ``n + 1`` and older use the old flag. When a record of
-cycle ``n - 1`` allocates the way that the notice found, the allocation wins
-and the flag is clear.
+Records of cycle ``n + 1`` and older use the old flag, and records of cycle
+``n + 2`` and later the new one. When a record of cycle ``n - 1`` allocates
+the way that the notice found, the allocation wins and the flag is clear.
 
 Link table
 ~~~~~~~~~~
