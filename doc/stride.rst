@@ -299,24 +299,24 @@ needs no more than its own read and write port, and no write path has to be
 shown to keep up. It costs area. The table alone is 23,936 flops, and the two
 set reads and the write enables are built from standard cells.
 
-.. list-table:: ``make synth-unit UNIT=stride``, slow corner, before placement
+.. list-table:: ``make synth-unit UNIT=stride``, slow corner, before placement, RTL of ``690b255``
    :header-rows: 1
    :widths: 50 50
 
    * - Figure
      - Value
    * - Worst setup slack
-     - +464 ps (input ``s_rec_hash`` to the forwarding difference)
+     - +483 ps (input ``s_rec_hash`` to the forwarding difference)
    * - Register to register
-     - +771 ps (candidate stage 1, ``(D - 1) * stride``)
+     - +748 ps (candidate stage 1, ``(D - 1) * stride``)
    * - Read stage from the inputs (set image, hits, matches)
-     - +912 ps
+     - +839 ps
    * - Update stage (``rd_*`` to ``wr_*``)
-     - +1,008 ps
+     - +822 ps
    * - Standard cells
-     - 258,237, of which 25,926 flops
+     - 261,142, of which 25,926 flops
    * - Area
-     - 30,191.6 um2, no macros
+     - 30,217.8 um2, no macros
 
 The stage figures were read from the same netlist with OpenSTA. The unit
 with the 16-entry training cache and the table in six ``fakeregfile_64x64``
