@@ -33,10 +33,6 @@ Sign-off
        added. The second link stage (observation ranking into the 68-bit
        subtraction) is estimated at or just over 2.5 ns and is the most
        likely miss.
-   * - ``mpf_stride`` timing after the eight-entry miss file
-     - The install chain grew from 11 to 16 steps. It is estimated at about
-       2.1 ns and has not been synthesized since (the last measured figure,
-       +364 ps, is for the four-entry version).
    * - Layout not run
      - ``make pnr`` is written and has not been run, so no routed, hold or
        fast-corner figure exists, and the netlist has not been simulated
@@ -65,6 +61,11 @@ Design
 
    * - Item
      - Reason
+   * - Stride table area
+     - The table is held in flops with two read and two write ports, so that
+       every record trains without a drop. ``mpf_stride`` has 261,142 cells
+       and 30,217.8 um2 (``make synth-unit UNIT=stride``), about 3.3 times
+       the area of the earlier version with a training cache and RAM macros.
    * - Micro-TLB not tagged with the ASID
      - The micro-TLB assumes the ASID changes only with a context switch
        event, as ``interface.rst`` requires of the core.
