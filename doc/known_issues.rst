@@ -33,10 +33,6 @@ Sign-off
        added. The second link stage (observation ranking into the 68-bit
        subtraction) is estimated at or just over 2.5 ns and is the most
        likely miss.
-   * - ``mpf_stride`` timing after the eight-entry miss file
-     - The install chain grew from 11 to 16 steps. It is estimated at about
-       2.1 ns and has not been synthesized since (the last measured figure,
-       +364 ps, is for the four-entry version).
    * - Layout not run
      - ``make pnr`` is written and has not been run, so no routed, hold or
        fast-corner figure exists, and the netlist has not been simulated
@@ -65,15 +61,11 @@ Design
 
    * - Item
      - Reason
-   * - Stride training cache of 16 entries
-     - A loop with more than 16 load PCs misses the training cache on every
-       record, so its loads get no stride verdict and no run-ahead. The 1R1W
-       stride RAM gives one refill and one write-back per cycle, which
-       sustained misses on both lanes exceed.
-   * - Stride miss file
-     - A fifth consecutive cycle in which both records miss on new PCs drops
-       a training record (``stride.rst`` gives the exact condition). No
-       kernel reaches it.
+   * - Stride table area
+     - The table is held in flops with two read and two write ports, so that
+       every record trains without a drop. ``mpf_stride`` has 261,142 cells
+       and 30,217.8 um2 (``make synth-unit UNIT=stride``), about 3.3 times
+       the area of the earlier version with a training cache and RAM macros.
    * - Micro-TLB not tagged with the ASID
      - The micro-TLB assumes the ASID changes only with a context switch
        event, as ``interface.rst`` requires of the core.
