@@ -740,9 +740,8 @@ counter indices and offsets are in ``registers.rst``.
    * - ``DROP_LINK_QUEUE``
      - Link op queue full.
    * - ``DROP_STRIDE_QUEUE``
-     - A stride training record that misses the training cache when no miss
-       entry or no victim slot is free (``stride.rst`` gives the exact
-       condition).
+     - Never incremented. Every record trains its stride entry, so no
+       stride training record is dropped. The index is kept.
    * - ``DROP_CHASE_FULL``
      - Chase allocation with no free entry.
    * - ``DROP_QUEUE_VREAD``, ``_CHASE``, ``_DIRECT``, ``_STRIDE``
@@ -794,8 +793,8 @@ Numbers
    * - Context and TLB generation width
      - 4 bits each
      - ``MPF_GEN_W``, ``MPF_TGEN_W``
-   * - Stride table, training cache
-     - 64 x 4, 16
+   * - Stride table
+     - 64 x 4
      - ``MPF_STRIDE_*``
    * - Link table, banks, slots
      - 512, 2, 4

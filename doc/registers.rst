@@ -322,7 +322,8 @@ a feedback event in cycle ``t`` is seen from cycle ``t + 3``. Reset and
      - ``0x110``
      - ``DROP_STRIDE_QUEUE``
      - mpf_stride
-     - Each record lost to a full stride miss queue.
+     - Never incremented, because every record trains its stride entry. The
+       index is kept.
    * - 5
      - ``0x114``
      - ``DROP_CHASE_FULL``

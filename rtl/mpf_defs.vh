@@ -67,7 +67,6 @@
 `define MPF_STRIDE_TAG_W 10
 `define MPF_STRIDE_LAST_W 48
 `define MPF_STRIDE_W 24
-`define MPF_STRIDE_CACHE_ENTRIES 16
 `define MPF_D_W 5
 `define MPF_D_MAX 16
 
