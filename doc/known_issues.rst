@@ -33,10 +33,6 @@ Sign-off
        added. The second link stage (observation ranking into the 68-bit
        subtraction) is estimated at or just over 2.5 ns and is the most
        likely miss.
-   * - ``mpf_stride`` timing after the eight-entry miss file
-     - The install chain grew from 11 to 16 steps. It is estimated at about
-       2.1 ns and has not been synthesized since (the last measured figure,
-       +364 ps, is for the four-entry version).
    * - Layout not run
      - ``make pnr`` is written and has not been run, so no routed, hold or
        fast-corner figure exists, and the netlist has not been simulated
@@ -65,37 +61,23 @@ Design
 
    * - Item
      - Reason
-   * - Stride training cache of 16 entries
-     - A loop with more than 16 load PCs misses the training cache on every
-       record, so its loads get no stride verdict and no run-ahead. The 1R1W
-       stride RAM gives one refill and one write-back per cycle, which
-       sustained misses on both lanes exceed.
-   * - ``kernel_spmv8``, ``kernel_spmv8_rows`` and ``kernel_colscan`` fail
-       on the training-cache stride table
-     - With 26, 27 and 19 load PCs in the loop, records miss the 16-entry
-       training cache, so ``DROP_STRIDE_QUEUE`` counts 14,683, 15,838 and
-       7,197 training drops, and only 12 of 20 and 13 of 21 strided load PCs
-       of the SpMV kernels pass the per-PC check. Run-ahead producers whose
-       entry returns to the cache lose their run-ahead flag and issue stride
-       prefetches that the model holds back, with ways that least recently
-       used replacement does not give.
-   * - ``stride_table`` fails on the training-cache stride table
-     - Of 7,517 stride prefetches counted by hand, 287 issue and 13 are
-       dropped, 8,283 records are dropped (``DROP_STRIDE_QUEUE``), no
-       strided load passes the per-PC check, and the hot loads of the shared
-       set carry ways in ``pf_id`` that least recently used replacement does
-       not give.
+   * - Stride table area
+     - The table is held in flops with two read and two write ports, so that
+       every record trains without a drop. ``mpf_stride`` has 261,142 cells
+       and 30,217.8 um2 (``make synth-unit UNIT=stride``), about 3.3 times
+       the area of the earlier version with a training cache and RAM macros.
    * - ``kernel_spmv8_rows`` overflows the observation buffer
      - Every ``col_idx`` and ``val`` load of a row is a consumer of
        ``row_ptr[i]``, so 16 observations wait for the next row's op beside
        the eight ``x[col]`` observations, beyond the 16 entries of the
        buffer. The model expires 36,401 observations and the RTL 30,220
        (``DROP_OB_EXPIRE``) over 53,830 loads, so the zero training drop
-       target is missed by the specified buffer, and coverage is 55.7%.
-   * - Stride miss file
-     - A fifth consecutive cycle in which both records miss on new PCs drops
-       a training record (``stride.rst`` gives the exact condition). No
-       kernel reaches it.
+       target is missed by the specified buffer, and coverage is 55.7%
+       (``test-top-kernel_spmv8_rows``). Under this overflow the two also
+       disagree on training (``OBS_RECOGNIZED`` 9,430 in the RTL and 3,261
+       in the model), and the RTL issues direct prefetches of the ``x[col]``
+       links that the model never forms. Which side departs from the
+       observation buffer rules has not been found.
    * - Micro-TLB not tagged with the ASID
      - The micro-TLB assumes the ASID changes only with a context switch
        event, as ``interface.rst`` requires of the core.

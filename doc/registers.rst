@@ -69,8 +69,8 @@ A read that fails returns zero, and a write that fails changes nothing.
      - RO
      - ``0x4d500100``
      - Block identifier.
-   * - ``0x100`` to ``0x19c``
-     - ``CNT[0..39]``
+   * - ``0x100`` to ``0x1b0``
+     - ``CNT[0..44]``
      - RO
      - ``0x00000000``
      - Event counters, ``CNT[n]`` at ``0x100 + 4 * n``.
@@ -322,7 +322,8 @@ a feedback event in cycle ``t`` is seen from cycle ``t + 3``. Reset and
      - ``0x110``
      - ``DROP_STRIDE_QUEUE``
      - mpf_stride
-     - Each record lost to a full stride miss queue.
+     - Never incremented, because every record trains its stride entry. The
+       index is kept.
    * - 5
      - ``0x114``
      - ``DROP_CHASE_FULL``
