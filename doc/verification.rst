@@ -367,6 +367,13 @@ Tests
        them), and both the model's expected count and the issued prefetches
        plus the candidate drops must equal it. ``DROP_STRIDE_QUEUE`` is 0 and
        the per-PC check of the kernels below passes for all 44 strided loads.
+   * - ``stride_reset``
+     - The rounds of ``stride_table`` with ``D = 8``, a reset when about half
+       of 100 rounds have retired, with the rest of them discarded, and all
+       300 rounds again from the first cycle after reset under the reset
+       values of ``CTRL`` and ``LIMITS``. The table must start empty, so the
+       same hand count (``D = 4``) and checks apply to the rounds after the
+       reset.
    * - ``kernel_*``
      - SpMV, list, tree, hash, index sort and dense stride traces. Training
        drops (``DROP_RECORD``, ``DROP_LINK_QUEUE``, ``DROP_STRIDE_QUEUE``,

@@ -33,6 +33,7 @@ stride_kernel_t stride_kernels[3] = '{'{"spmv8", 20}, '{"spmv8_rows", 21}, '{"co
 
 function automatic int stride_test_number(string name);
   if (name == "stride_table") return 103;
+  if (name == "stride_reset") return 104;
   foreach (stride_kernels[i]) if (name == {"kernel_", stride_kernels[i].name}) return 102;
   return -1;
 endfunction
@@ -132,22 +133,19 @@ endfunction
 // Forty loads in forty sets, three hot and three cold loads of one set, and one load that
 // retires twice per group. The cold loads take turns in the fourth way, so least recently
 // used replacement keeps the hot ones, which a fill-order replacement would not.
-task automatic test_stride_table();
-  stride_load_t loads[$];
-  stride_load_t twice;
-  longint strides[8] = '{8, 16, 24, 64, 200, -8, -72, 4096};
-  longint hand = 0;
-  int d = 4;
-  start();
-  configure(CtrlEn | CtrlStride, d);
+stride_load_t stride_loads[$];
+stride_load_t stride_twice;
 
+function automatic void stride_setup();
+  longint strides[8] = '{8, 16, 24, 64, 200, -8, -72, 4096};
+  stride_loads.delete();
   for (int k = 0; k < 40; k++) begin
     stride_load_t load;
     load.pc = StrideCode + 64'(4 * k);
     load.stride = strides[k%8];
     load.base = StrideData + 64'(k) * 64'h0080_0000 + 64'h0040_0000;
     load.records = StrideRounds;
-    loads.push_back(load);
+    stride_loads.push_back(load);
   end
   for (int j = 0; j < 6; j++) begin
     stride_load_t load;
@@ -155,39 +153,70 @@ task automatic test_stride_table();
     load.stride = 64'(8 * (j + 1));
     load.base = StrideData + 64'(40 + j) * 64'h0080_0000;
     load.records = j < 3 ? StrideRounds : StrideRounds / 3;
-    loads.push_back(load);
+    stride_loads.push_back(load);
   end
-  twice.pc = StrideCode + 64'(4 * (StrideSet + 4));
-  twice.stride = 8;
-  twice.base = StrideData + 64'd48 * 64'h0080_0000;
-  twice.records = 2 * StrideRounds;
+  stride_twice.pc = StrideCode + 64'(4 * (StrideSet + 4));
+  stride_twice.stride = 8;
+  stride_twice.base = StrideData + 64'd48 * 64'h0080_0000;
+  stride_twice.records = 2 * StrideRounds;
 
-  foreach (loads[i])
-    map_region(1, loads[i].base - 64'h10_0000,
-               longint'(loads[i].records + 32) * 4096 + 64'h20_0000);
-  map_region(1, twice.base, longint'(twice.records + 32) * 8);
+  foreach (stride_loads[i])
+  map_region(1, stride_loads[i].base - 64'h10_0000,
+             longint'(stride_loads[i].records + 32) * 4096 + 64'h20_0000);
+  map_region(1, stride_twice.base, longint'(stride_twice.records + 32) * 8);
+endfunction
 
-  for (int r = 0; r < StrideRounds; r++) begin
+function automatic void stride_push(int rounds);
+  for (int r = 0; r < rounds; r++) begin
     for (int k = 0; k < 43; k++)
-    push_insn(loads[k].pc, op_ld(5, 10, 0), 2'b00, stride_va(loads[k], r), rnd64());
-    push_insn(loads[43+r%3].pc, op_ld(5, 10, 0), 2'b00, stride_va(loads[43+r%3], r / 3), rnd64());
-    push_insn(twice.pc, op_ld(6, 11, 0), 2'b00, stride_va(twice, 2 * r), rnd64());
-    push_insn(twice.pc + 4, op_addi(11, 11, 8));
-    push_insn(twice.pc, op_ld(6, 11, 0), 2'b00, stride_va(twice, 2 * r + 1), rnd64());
-    push_insn(twice.pc + 4, op_addi(11, 11, 8));
+    push_insn(stride_loads[k].pc, op_ld(5, 10, 0), 2'b00, stride_va(stride_loads[k], r), rnd64());
+    push_insn(stride_loads[43+r%3].pc, op_ld(5, 10, 0), 2'b00, stride_va(stride_loads[43+r%3], r / 3
+              ), rnd64());
+    push_insn(stride_twice.pc, op_ld(6, 11, 0), 2'b00, stride_va(stride_twice, 2 * r), rnd64());
+    push_insn(stride_twice.pc + 4, op_addi(11, 11, 8));
+    push_insn(stride_twice.pc, op_ld(6, 11, 0), 2'b00, stride_va(stride_twice, 2 * r + 1), rnd64());
+    push_insn(stride_twice.pc + 4, op_addi(11, 11, 8));
   end
+endfunction
 
-  for (int k = 0; k < 43; k++) hand += stride_hand_count(loads[k], d);
-  hand += stride_hand_count(twice, d);
+// every round from the first, on an empty table
+task automatic stride_check(string name, int d);
+  longint hand = 0;
+  for (int k = 0; k < 43; k++) hand += stride_hand_count(stride_loads[k], d);
+  hand += stride_hand_count(stride_twice, d);
   check_end();
   expect_eq("DROP_STRIDE_QUEUE", counter_value[`MPF_CNT_DROP_STRIDE_QUEUE], 0);
   expect_eq("model stride candidates against the hand count", mpf_model_stat(StatExpected + 3),
             hand);
   expect_eq("stride prefetches issued or dropped", issued[`MPF_REQ_PF_L2] + candidate_drops(),
             hand);
-  $display("MEASURE stride_table: %0d stride prefetches by hand, %0d issued, %0d dropped", hand,
+  $display("MEASURE %s: %0d stride prefetches by hand, %0d issued, %0d dropped", name, hand,
            issued[`MPF_REQ_PF_L2], candidate_drops());
-  check_stride_pcs("stride_table", 44);
+  check_stride_pcs(name, 44);
+endtask
+
+task automatic test_stride_table();
+  start();
+  configure(CtrlEn | CtrlStride, 4);
+  stride_setup();
+  stride_push(StrideRounds);
+  stride_check("stride_table", 4);
+endtask
+
+// Reset in the middle of the rounds, with the retire queue emptied, and the rounds again
+// from the first cycle after reset. The reset values of CTRL and LIMITS apply then.
+task automatic test_stride_reset();
+  start();
+  configure(CtrlEn | CtrlStride, 8);
+  stride_setup();
+  stride_push(StrideRounds / 3);
+  while (ret_q.size() > StrideRounds / 3 * 24) tick();
+  ret_q.delete();
+  reset_request = 4;
+  tick();
+  while (reset_request > 0) tick();
+  stride_push(StrideRounds);
+  stride_check("stride_reset", 4);
 endtask
 
 initial begin
@@ -201,5 +230,11 @@ end
 initial begin
   wait (selected == 103);
   test_stride_table();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 104);
+  test_stride_reset();
   finish_test();
 end
