@@ -374,6 +374,11 @@ Tests
        values of ``CTRL`` and ``LIMITS``. The table must start empty, so the
        same hand count (``D = 4``) and checks apply to the rounds after the
        reset.
+   * - ``stride_switch``
+     - The rounds of ``stride_table`` with a context switch after 150 of
+       them, to a second ASID with the same virtual pages. The table is kept,
+       so every load stays confident across the switch, and the scoreboard
+       checks the stride candidates of the first records after it.
    * - ``kernel_*``
      - SpMV, list, tree, hash, index sort and dense stride traces. Training
        drops (``DROP_RECORD``, ``DROP_LINK_QUEUE``, ``DROP_STRIDE_QUEUE``,

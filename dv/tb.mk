@@ -14,7 +14,7 @@ TB_TRACES := $(BUILD)/traces
 TOP_DIRECTED := same_cycle_raw four_lane_chain beta_wrap page_cross noncanon_null dropped_producer \
 	one_pc_loop one_bank_loop switch_traffic reset_traffic first_cycle priv_perm backpressure \
 	switch_inflight chase_timeout list_walk list_cyclic list_null noise latency apb_regs \
-	four_loads withdraw reset_request stride_table stride_reset
+	four_loads withdraw reset_request stride_table stride_reset stride_switch
 TOP_KERNELS := kernel_spmv kernel_list kernel_tree kernel_hash kernel_isort kernel_stride \
 	kernel_spmv8 kernel_spmv8_rows kernel_colscan
 TOP_SYNTHETIC := trace_rand_values trace_null_lists trace_cyclic_lists trace_noncanonical \

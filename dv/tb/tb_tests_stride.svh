@@ -34,6 +34,7 @@ stride_kernel_t stride_kernels[3] = '{'{"spmv8", 20}, '{"spmv8_rows", 21}, '{"co
 function automatic int stride_test_number(string name);
   if (name == "stride_table") return 103;
   if (name == "stride_reset") return 104;
+  if (name == "stride_switch") return 105;
   foreach (stride_kernels[i]) if (name == {"kernel_", stride_kernels[i].name}) return 102;
   return -1;
 endfunction
@@ -136,7 +137,7 @@ endfunction
 stride_load_t stride_loads[$];
 stride_load_t stride_twice;
 
-function automatic void stride_setup();
+function automatic void stride_setup(int asid = 1);
   longint strides[8] = '{8, 16, 24, 64, 200, -8, -72, 4096};
   stride_loads.delete();
   for (int k = 0; k < 40; k++) begin
@@ -161,13 +162,13 @@ function automatic void stride_setup();
   stride_twice.records = 2 * StrideRounds;
 
   foreach (stride_loads[i])
-  map_region(1, stride_loads[i].base - 64'h10_0000,
+  map_region(asid, stride_loads[i].base - 64'h10_0000,
              longint'(stride_loads[i].records + 32) * 4096 + 64'h20_0000);
-  map_region(1, stride_twice.base, longint'(stride_twice.records + 32) * 8);
+  map_region(asid, stride_twice.base, longint'(stride_twice.records + 32) * 8);
 endfunction
 
-function automatic void stride_push(int rounds);
-  for (int r = 0; r < rounds; r++) begin
+function automatic void stride_push(int first, int rounds);
+  for (int r = first; r < first + rounds; r++) begin
     for (int k = 0; k < 43; k++)
     push_insn(stride_loads[k].pc, op_ld(5, 10, 0), 2'b00, stride_va(stride_loads[k], r), rnd64());
     push_insn(stride_loads[43+r%3].pc, op_ld(5, 10, 0), 2'b00, stride_va(stride_loads[43+r%3], r / 3
@@ -199,7 +200,7 @@ task automatic test_stride_table();
   start();
   configure(CtrlEn | CtrlStride, 4);
   stride_setup();
-  stride_push(StrideRounds);
+  stride_push(0, StrideRounds);
   stride_check("stride_table", 4);
 endtask
 
@@ -209,14 +210,32 @@ task automatic test_stride_reset();
   start();
   configure(CtrlEn | CtrlStride, 8);
   stride_setup();
-  stride_push(StrideRounds / 3);
+  stride_push(0, StrideRounds / 3);
   while (ret_q.size() > StrideRounds / 3 * 24) tick();
   ret_q.delete();
   reset_request = 4;
   tick();
   while (reset_request > 0) tick();
-  stride_push(StrideRounds);
+  stride_push(0, StrideRounds);
   stride_check("stride_reset", 4);
+endtask
+
+// A context switch halfway, to an ASID with the same pages. The table is kept, so every
+// load stays confident across the switch, and a table cleared by the switch would miss the
+// expected candidates of each load's first records after it.
+task automatic test_stride_switch();
+  start();
+  configure(CtrlEn | CtrlStride, 4);
+  stride_setup(1);
+  stride_setup(2);
+  stride_push(0, StrideRounds / 2);
+  push_switch(2);
+  stride_push(StrideRounds / 2, StrideRounds / 2);
+  check_end();
+  expect_eq("DROP_STRIDE_QUEUE", counter_value[`MPF_CNT_DROP_STRIDE_QUEUE], 0);
+  $display("MEASURE stride_switch: %0d stride prefetches expected, %0d issued, %0d dropped",
+           mpf_model_stat(StatExpected + 3), issued[`MPF_REQ_PF_L2], candidate_drops());
+  check_stride_pcs("stride_switch", 44);
 endtask
 
 initial begin
@@ -236,5 +255,11 @@ end
 initial begin
   wait (selected == 104);
   test_stride_reset();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 105);
+  test_stride_switch();
   finish_test();
 end
