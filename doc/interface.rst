@@ -480,20 +480,62 @@ a producer instance retires while its own run-ahead read of that line is still
 waiting (the prefetch was late) or when a run-ahead read is dropped as a
 duplicate of a line already requested.
 
-A producer whose slot names its own hash is a *self-link*. A self-link
-producer that is not stride-confident starts a hop chase when
-``CTRL.HOP_EN`` is set and no chase is active for it: the chase reads the
-self-link candidate, then on each word sends the next hop's read first and
-the other slots' candidates after it, except those in the next read's line.
-A chase runs at most ``LIMITS.HOP_LIMIT`` hops ahead of the retiring producer
-and then parks with the next address unrequested. Each later op of the
-producer releases one hop.
+A run-ahead entry reads one value and ends, so it never carries a stride
+forward. When a stride-confident producer changes its stride or its base,
+the op that sees the change is not stride-confident and allocates nothing.
+Run-ahead reads at the new stride start with the first op that is
+stride-confident again, which is at most four ops after the change (two
+mismatches, then two matches, because of the hysteresis of ``Q``). Entries
+allocated before the change still make their one read each and end within
+the entry lifetime below.
+
+A producer whose slot names its own hash is a *self-link*. An op of a
+self-link producer that is not stride-confident, with ``CTRL.HOP_EN`` set,
+sends a hop allocation whose address is its self-link candidate. A hop
+allocation starts a hop chase unless a live hop chase already holds the
+producer's link index and context generation, in which case it is taken as a
+grant and does nothing. The chase reads the candidate, then on each word sends
+the next hop's read first and the other slots' candidates after it, except
+those in the next read's line. A chase runs at most ``LIMITS.HOP_LIMIT`` hops
+ahead of the retiring producer (a limit above 8 acts as 8) and then parks with
+the next address unrequested. Each later op of the producer releases one hop.
+
+A hop chase follows the producer's actual walk. It keeps ``hops``, the reads
+it has sent less the producer's later ops (never below 0), and the hashes of
+the VAs of its last eight reads. The hash of a VA is ``VA[15:0] ^ VA[31:16] ^
+VA[47:32]``, so two node VAs that differ only in bits 15:0, such as two nodes
+in one line, never share a hash. Every later op of the producer with ``hops``
+of 1 or more is compared with the read sent ``hops`` reads earlier, which is
+the chase's address for that instance. When the hashes differ the chase is
+off the walk. It ends (``CHASE_OFFWALK``), and because no live chase then
+holds the producer, the op's own hop allocation starts a new chase from the
+op's value. An op with ``hops`` at 0 is not compared. A chase that has fallen
+behind its producer is therefore compared against a read made for an instance
+the producer has already passed, so it is restarted from the producer's
+position in the same way.
+
+A hop chase ends, with its last word's candidates still sent, in these cases:
+
+* The next hop's VA has the hash of one of the chase's last eight reads
+  (``CHASE_CYCLE``). A cycle of up to eight nodes ends after one pass.
+* It has sent 64 reads (``CHASE_LIFETIME``). No chase makes a 65th read, so a
+  cycle of any length ends within 64 hops, whether its nodes come from the
+  value buffer or the L2.
+
+Every chase entry, run-ahead or hop, ends within 4,096 cycles of its
+allocation (``CHASE_LIFETIME``). A free-running 6-bit count starts at 0 with
+reset and advances every cycle. Entry ``i`` ages by one in each cycle in which
+the count equals ``2 * i``, and it ends in the cycle in which it ages for the
+64th time. An entry that is in the middle of sending a read or processing a
+word when it is ended by an op or by its age finishes that step first, at
+most a few cycles later, and sends no further read.
 
 A value read that is dropped, answered with an error, or found in the filter
 ends its chain. This ends a null-terminated list at the null page and stops a
 cyclic list at the filter. A chase entry whose read has no answer within
 ``CHASE_TIMEOUT`` cycles, or that stays parked that long, is freed
-(``DROP_TIMEOUT``), and a late answer to it is discarded.
+(``DROP_TIMEOUT``), and a late answer to it is discarded. Each chase that ends
+is counted under exactly one of these reasons.
 
 Request path
 ------------
@@ -775,6 +817,9 @@ Numbers
    * - Chase entries, hop limit, ``CHASE_TIMEOUT``
      - 32, 8, 256 cycles
      - ``MPF_CHASE_*``, ``MPF_HOP_MAX``
+   * - Chase lifetime, reads per hop chase, walk history
+     - 4,096 cycles, 64, 8 reads
+     - ``MPF_CHASE_LIFE_*``, ``MPF_CHASE_HOP_LIFE``, ``MPF_CHASE_RING``
    * - Candidate queue, miss queue, walks
      - 4, 4, 2
      - ``MPF_CAND_QUEUE_DEPTH``, ``MPF_MISSQ_DEPTH``, ``MPF_WALKS``
@@ -792,7 +837,7 @@ Numbers
      - from ``s_ret_valid`` to ``m_l2_req_valid`` on a micro-TLB hit
 
 Every chase entry completes or is freed within ``CHASE_TIMEOUT`` cycles of its
-last read or park. The L2 value-read latency the tracker is sized for is 20
+last read or park, and within 4,096 cycles of its allocation. The L2 value-read latency the tracker is sized for is 20
 to 40 cycles.
 
 .. include:: registers.rst

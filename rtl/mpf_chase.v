@@ -26,11 +26,11 @@ module mpf_chase (
     input wire [                `MPF_REC_LANES-1:0] s_probe_valid,
     input wire [`MPF_REC_LANES*`MPF_LINK_IDX_W-1:0] s_probe_index,
     input wire [ `MPF_REC_LANES*`MPF_VA_LINE_W-1:0] s_probe_line,
+    input wire [`MPF_REC_LANES*`MPF_LINE_OFF_W-1:0] s_probe_offset,
     input wire [     `MPF_REC_LANES*`MPF_GEN_W-1:0] s_probe_gen,
 
     // hop state and events toward the link banks
     output wire [                `MPF_CHASE_ENTRIES-1:0] m_hop_valid,
-    output wire [                `MPF_CHASE_ENTRIES-1:0] m_hop_parked,
     output wire [`MPF_CHASE_ENTRIES*`MPF_LINK_IDX_W-1:0] m_hop_index,
     output wire                                          m_cevt_valid,
     output wire [                   `MPF_LINK_IDX_W-1:0] m_cevt_index,
@@ -87,6 +87,15 @@ module mpf_chase (
   localparam integer TIMER_W = `MPF_CHASE_TIMER_W;
   localparam integer LINE_LSB = `MPF_LINE_OFF_W;
   localparam [TIMER_W-1:0] TIMER_LAST = `MPF_CHASE_TIMEOUT - 1;
+  localparam integer READS_W = `MPF_CHASE_READS_W;
+  localparam [READS_W-1:0] HOP_LIFE = `MPF_CHASE_HOP_LIFE;
+  localparam integer RING = `MPF_CHASE_RING;
+  localparam integer RING_W = 3;
+  localparam integer HASH_W = `MPF_CHASE_HASH_W;
+  localparam integer LIFE_W = `MPF_CHASE_LIFE_W;
+  localparam integer LIFE_TICKS = `MPF_CHASE_LIFE_TICKS;
+  localparam [LIFE_W-1:0] LIFE_LAST = LIFE_TICKS[LIFE_W-1:0] - 1'b1;
+  localparam [`MPF_HOP_W-1:0] HOP_MAX = `MPF_HOP_MAX;
 
   // entry states
   localparam integer STATE_W = 4;
@@ -128,6 +137,23 @@ module mpf_chase (
 
   reg [STATE_W-1:0] state_next[0:ENTRIES-1];
 
+  // walk history and lifetime
+  reg [READS_W-1:0] reads_reg[0:ENTRIES-1];
+  reg [ENTRIES*RING*HASH_W-1:0] ring_reg;
+  reg [ENTRIES-1:0] ending_reg;
+  reg [LIFE_W-1:0] age_reg[0:ENTRIES-1];
+  reg [LIFE_W-1:0] age_clock_reg;
+
+  function automatic [HASH_W-1:0] va_hash;
+    input [47:0] va;
+    begin
+      va_hash = va[15:0] ^ va[31:16] ^ va[47:32];
+    end
+  endfunction
+
+  // a limit above the history depth would let the walk check lose its reference
+  wire [`MPF_HOP_W-1:0] hop_limit = (ctrl_hop_limit > HOP_MAX) ? HOP_MAX : ctrl_hop_limit;
+
 
   // state decode
   reg [ENTRIES-1:0] is_free;
@@ -168,8 +194,9 @@ module mpf_chase (
       answered[i] = (word_take & (s_word_owner == i[IDX_W-1:0])) |
           (xnote_take & (s_xnote_owner == i[IDX_W-1:0])) |
           (rnote_take & (s_rnote_owner == i[IDX_W-1:0]));
-      unpark[i] = is_park[i] & (hops_reg[i] < ctrl_hop_limit);
-      expire[i] = is_timed[i] & (timer_reg[i] == TIMER_LAST) & ~answered[i] & ~unpark[i];
+      unpark[i] = is_park[i] & ~ending_reg[i] & (hops_reg[i] < hop_limit);
+      expire[i] = is_timed[i] & ~ending_reg[i] & (timer_reg[i] == TIMER_LAST) & ~answered[i] &
+          ~unpark[i];
     end
   end
 
@@ -182,9 +209,9 @@ module mpf_chase (
     integer i;
 
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      issue_request[i] = (state_reg[i] == ST_ISSUE) & ~expire[i];
-      local_request[i] = (state_reg[i] == ST_LOCAL) & ~expire[i];
-      ready_request[i] = (state_reg[i] == ST_READY) & ~expire[i];
+      issue_request[i] = (state_reg[i] == ST_ISSUE) & ~expire[i] & ~ending_reg[i];
+      local_request[i] = (state_reg[i] == ST_LOCAL) & ~expire[i] & ~ending_reg[i];
+      ready_request[i] = (state_reg[i] == ST_READY) & ~expire[i] & ~ending_reg[i];
     end
   end
 
@@ -372,28 +399,73 @@ module mpf_chase (
       .m_cand_gen  (m_cand_gen)
   );
 
-  wire done_continue = done_next & hop_reg[done_entry];
-  wire done_below_limit = hops_reg[done_entry] < ctrl_hop_limit;
+  // cycle and hop-count ends, on the next hop's VA
+  reg [RING*HASH_W-1:0] done_ring;
+  reg done_seen;
+  wire [HASH_W-1:0] done_hash = va_hash(done_va[47:0]);
+  wire [READS_W-1:0] done_reads = reads_reg[done_entry];
+
+  always @(*) begin : p_done_seen
+    integer i;
+    integer k;
+
+    done_ring = {(RING * HASH_W) {1'b0}};
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (done_entry == i[IDX_W-1:0]) begin
+        done_ring = ring_reg[i*RING*HASH_W+:RING*HASH_W];
+      end
+    end
+    done_seen = 1'b0;
+    for (k = 0; k < RING; k = k + 1) begin
+      if ((done_reads > k[READS_W-1:0]) & (done_ring[k*HASH_W+:HASH_W] == done_hash)) begin
+        done_seen = 1'b1;
+      end
+    end
+  end
+
+  wire done_hop_next = done_valid & done_next & hop_reg[done_entry] & ~ending_reg[done_entry];
+  wire done_cycle = done_hop_next & done_seen;
+  wire done_life = done_hop_next & ~done_seen & (done_reads >= HOP_LIFE);
+  wire done_continue = done_hop_next & ~done_seen & (done_reads < HOP_LIFE);
+  wire done_below_limit = hops_reg[done_entry] < hop_limit;
 
   // allocations; a grant is only counted when stale, because the probe of its op
   // already released the hop
   reg [LANES-1:0] alloc_live;
   reg [LANES-1:0] alloc_stale;
   reg [LANES-1:0] alloc_new;
+  reg [LANES-1:0] alloc_hop;
+  reg [LANES-1:0] alloc_held;
+  reg [ENTRIES-1:0] live;
   reg [`MPF_LINK_IDX_W-1:0] alloc_index[0:LANES-1];
   reg [`MPF_ALLOC_KIND_W-1:0] alloc_kind[0:LANES-1];
 
+  // A hop allocation for a producer that a live hop entry already holds acts as a grant, and a
+  // grant for a producer that none holds starts a chase. Ops close behind a hop-allocating op,
+  // and the op that ended a chase off its walk, rely on this.
   always @(*) begin : p_alloc_kind
+    integer i;
     integer l;
 
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      live[i] = ~is_free[i] & ~ending_reg[i];
+    end
     for (l = 0; l < LANES; l = l + 1) begin
       alloc_kind[l] = s_alloc_kind[l*`MPF_ALLOC_KIND_W+:`MPF_ALLOC_KIND_W];
       alloc_index[l] = s_alloc_index[l*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W];
       alloc_stale[l] = rst_n & s_alloc_valid[l] &
           (s_alloc_gen[l*`MPF_GEN_W+:`MPF_GEN_W] != ctx_gen);
       alloc_live[l] = rst_n & s_alloc_valid[l] & ~alloc_stale[l];
+      alloc_hop[l] = (alloc_kind[l] == `MPF_ALLOC_HOP) | (alloc_kind[l] == `MPF_ALLOC_GRANT);
+      alloc_held[l] = 1'b0;
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (hop_reg[i] & live[i] & (index_reg[i] == alloc_index[l]) &
+            (gen_reg[i] == s_alloc_gen[l*`MPF_GEN_W+:`MPF_GEN_W])) begin
+          alloc_held[l] = 1'b1;
+        end
+      end
       alloc_new[l] = alloc_live[l] & ((alloc_kind[l] == `MPF_ALLOC_RUNAHEAD) |
-                                      (alloc_kind[l] == `MPF_ALLOC_HOP));
+                                      (alloc_hop[l] & ~alloc_held[l]));
     end
   end
 
@@ -402,6 +474,7 @@ module mpf_chase (
   // the same owner and owner_gen.
   reg  [ENTRIES-1:0] drain_reg;
   reg  [ENTRIES-1:0] drained;
+  reg  [ENTRIES-1:0] end_free;
   reg  [ENTRIES-1:0] is_open;
   wire [ EGEN_W-1:0] word_old_gen = egen_reg[s_word_owner] - {{(EGEN_W - 1) {1'b0}}, 1'b1};
   wire [ EGEN_W-1:0] xnote_old_gen = egen_reg[s_xnote_owner] - {{(EGEN_W - 1) {1'b0}}, 1'b1};
@@ -425,7 +498,7 @@ module mpf_chase (
     if (!rst_n | ctx_switch) begin
       drain_reg <= {ENTRIES{1'b0}};
     end else begin
-      drain_reg <= (drain_reg & ~drained) | (expire & is_wait);
+      drain_reg <= (drain_reg & ~drained) | ((expire | (end_free & ~answered)) & is_wait);
     end
   end
 
@@ -482,6 +555,68 @@ module mpf_chase (
     end
   end
 
+  // walk check: each later op of the producer against the read made for its instance
+  reg [LANES*HASH_W-1:0] probe_hash;
+  localparam integer PROBE_LINE_W = 48 - LINE_LSB;
+  reg [47:0] probe_va;
+  reg [ENTRIES*LANES-1:0] probe_own;
+  reg [ENTRIES-1:0] offwalk;
+  reg [RING_W-1:0] ahead_slot;
+  reg [HASH_W-1:0] ahead_hash;
+
+  always @(*) begin : p_offwalk
+    integer i;
+    integer k;
+    integer l;
+
+    for (l = 0; l < LANES; l = l + 1) begin
+      probe_va = {
+        s_probe_line[l*`MPF_VA_LINE_W+:PROBE_LINE_W], s_probe_offset[l*LINE_LSB+:LINE_LSB]
+      };
+      probe_hash[l*HASH_W+:HASH_W] = va_hash(probe_va);
+    end
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      ahead_slot = reads_reg[i][RING_W-1:0] - hops_reg[i][RING_W-1:0];
+      ahead_hash = {HASH_W{1'b0}};
+      for (k = 0; k < RING; k = k + 1) begin
+        if (ahead_slot == k[RING_W-1:0]) begin
+          ahead_hash = ring_reg[(i*RING+k)*HASH_W+:HASH_W];
+        end
+      end
+      offwalk[i] = 1'b0;
+      for (l = 0; l < LANES; l = l + 1) begin
+        probe_own[i*LANES+l] = s_probe_valid[l] & hop_reg[i] & live[i] &
+            (index_reg[i] == s_probe_index[l*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W]) &
+            (gen_reg[i] == s_probe_gen[l*`MPF_GEN_W+:`MPF_GEN_W]);
+        if (probe_own[i*LANES+l] & (hops_reg[i] != {`MPF_HOP_W{1'b0}}) &
+            (probe_hash[l*HASH_W+:HASH_W] != ahead_hash)) begin
+          offwalk[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ends decided this cycle take effect through ending_reg in the next one
+  reg [ENTRIES-1:0] end_offwalk;
+  reg [ENTRIES-1:0] end_age;
+  reg [ENTRIES-1:0] age_tick;
+  reg [ENTRIES-1:0] noticed;
+
+  always @(*) begin : p_end_offwalk
+    integer i;
+
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      noticed[i] = (xnote_take & (s_xnote_owner == i[IDX_W-1:0])) |
+          (rnote_take & (s_rnote_owner == i[IDX_W-1:0]));
+      age_tick[i] = age_clock_reg == {i[LIFE_W-2:0], 1'b0};
+      end_offwalk[i] = live[i] & ~expire[i] & ~noticed[i] & ~ctx_switch & offwalk[i] &
+          ~((done_cycle | done_life) & (done_entry == i[IDX_W-1:0]));
+      end_age[i] = live[i] & ~expire[i] & ~noticed[i] & ~ctx_switch & ~offwalk[i] & age_tick[i] &
+          (age_reg[i] == LIFE_LAST) & ~((done_cycle | done_life) & (done_entry == i[IDX_W-1:0]));
+      end_free[i] = ending_reg[i] & (state_reg[i] != ST_SENDING) & (state_reg[i] != ST_BUSY);
+    end
+  end
+
   // hops ahead of the producer, one released by each later op of the producer
   reg [ENTRIES-1:0] hop_sent;
   reg [1:0] hop_release[0:ENTRIES-1];
@@ -497,9 +632,7 @@ module mpf_chase (
           (hops_reg[i] != {`MPF_HOP_W{1'b1}});
       hop_release[i] = 2'd0;
       for (l = 0; l < LANES; l = l + 1) begin
-        hop_release[i] = hop_release[i] + {1'b0, s_probe_valid[l] & hop_reg[i] & ~is_free[i] &
-            (index_reg[i] == s_probe_index[l*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W]) &
-            (gen_reg[i] == s_probe_gen[l*`MPF_GEN_W+:`MPF_GEN_W])};
+        hop_release[i] = hop_release[i] + {1'b0, probe_own[i*LANES+l]};
       end
       hops_sum = {1'b0, hops_reg[i]} + {{`MPF_HOP_W{1'b0}}, hop_sent[i]};
       hops_next[i] = (hops_sum > {{(`MPF_HOP_W - 1) {1'b0}}, hop_release[i]}) ?
@@ -546,6 +679,9 @@ module mpf_chase (
       if (unpark[i]) begin
         state_next[i] = ST_ISSUE;
       end
+      if (end_free[i]) begin
+        state_next[i] = ST_FREE;
+      end
       if (ctx_switch) begin
         state_next[i] = ST_FREE;
       end
@@ -556,6 +692,26 @@ module mpf_chase (
           state_next[i] = ST_ISSUE;
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin : p_ending
+    integer i;
+
+    if (!rst_n | ctx_switch) begin
+      ending_reg <= {ENTRIES{1'b0}};
+    end else begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        ending_reg[i] <= (ending_reg[i] | end_offwalk[i] | end_age[i]) & (state_next[i] != ST_FREE);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      age_clock_reg <= {LIFE_W{1'b0}};
+    end else begin
+      age_clock_reg <= age_clock_reg + 1'b1;
     end
   end
 
@@ -586,6 +742,7 @@ module mpf_chase (
   // entry fields
   always @(posedge clk) begin : p_word
     integer i;
+    integer k;
     integer l;
 
     for (i = 0; i < ENTRIES; i = i + 1) begin
@@ -596,13 +753,26 @@ module mpf_chase (
         leader_reg[i] <= leader_pick;
       end
       hops_reg[i] <= hops_next[i];
+      if (age_tick[i] & live[i] & (age_reg[i] != LIFE_LAST)) begin
+        age_reg[i] <= age_reg[i] + 1'b1;
+      end
+      if (send_valid_reg & (send_entry_reg == i[IDX_W-1:0]) & hop_reg[i]) begin
+        reads_reg[i] <= reads_reg[i] + 1'b1;
+        for (k = 0; k < RING; k = k + 1) begin
+          if (reads_reg[i][RING_W-1:0] == k[RING_W-1:0]) begin
+            ring_reg[(i*RING+k)*HASH_W+:HASH_W] <= va_hash(send_va[47:0]);
+          end
+        end
+      end
       if (done_valid & done_continue & (done_entry == i[IDX_W-1:0])) begin
         va_reg[i]    <= done_va;
         va_ok_reg[i] <= done_va_ok;
       end
       for (l = 0; l < LANES; l = l + 1) begin
         if (alloc_take[l] & (alloc_entry[l] == i[IDX_W-1:0])) begin
-          hop_reg[i] <= alloc_kind[l] == `MPF_ALLOC_HOP;
+          hop_reg[i] <= alloc_hop[l];
+          reads_reg[i] <= {READS_W{1'b0}};
+          age_reg[i] <= {LIFE_W{1'b0}};
           index_reg[i] <= alloc_index[l];
           gen_reg[i] <= s_alloc_gen[l*`MPF_GEN_W+:`MPF_GEN_W];
           va_reg[i] <= s_alloc_va[l*`MPF_VA_W+:`MPF_VA_W];
@@ -667,15 +837,13 @@ module mpf_chase (
 
   // hop state toward the link table
   reg [ENTRIES-1:0] hop_valid;
-  reg [ENTRIES-1:0] hop_parked;
   reg [ENTRIES*`MPF_LINK_IDX_W-1:0] hop_index;
 
   always @(*) begin : p_hop_valid
     integer i;
 
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      hop_valid[i] = hop_reg[i] & ~is_free[i];
-      hop_parked[i] = hop_reg[i] & is_park[i];
+      hop_valid[i] = hop_reg[i] & live[i];
       hop_index[i*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W] = index_reg[i];
     end
   end
@@ -686,6 +854,8 @@ module mpf_chase (
   reg [2:0] timeout_out;
   reg [2:0] hop_reads;
   reg [2:0] runahead_allocs;
+  reg [2:0] offwalk_ends;
+  reg [2:0] lifetime_ends;
   reg [`MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_next;
   reg [`MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_reg;
 
@@ -702,6 +872,15 @@ module mpf_chase (
     timeout_out = (timeout_total > 6'd7) ? 3'd7 : timeout_total[2:0];
     hop_reads = {2'b00, send_valid_reg & hop_reg[send_entry_reg]};
     runahead_allocs = 3'd0;
+
+    // one producer per live hop entry, so at most one off-walk end per probe lane, and the
+    // staggered age ticks end at most one entry per cycle
+    offwalk_ends = 3'd0;
+    lifetime_ends = {2'b00, done_life};
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      offwalk_ends  = offwalk_ends + {2'b00, end_offwalk[i]};
+      lifetime_ends = lifetime_ends + {2'b00, end_age[i]};
+    end
     for (l = 0; l < LANES; l = l + 1) begin
       runahead_allocs = runahead_allocs +
           {2'b00, alloc_take[l] & (alloc_kind[l] == `MPF_ALLOC_RUNAHEAD)};
@@ -715,6 +894,9 @@ module mpf_chase (
     cnt_next[`MPF_CNT_DROP_CHASE_EVT*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = lost_events;
     cnt_next[`MPF_CNT_RUNAHEAD*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = runahead_allocs;
     cnt_next[`MPF_CNT_HOPS*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = hop_reads;
+    cnt_next[`MPF_CNT_CHASE_OFFWALK*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = offwalk_ends;
+    cnt_next[`MPF_CNT_CHASE_CYCLE*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = {2'b00, done_cycle};
+    cnt_next[`MPF_CNT_CHASE_LIFETIME*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = lifetime_ends;
   end
 
   always @(posedge clk) begin
@@ -729,7 +911,6 @@ module mpf_chase (
 
   // ports
   assign m_hop_valid       = hop_valid & {ENTRIES{rst_n}};
-  assign m_hop_parked      = hop_parked & {ENTRIES{rst_n}};
   assign m_hop_index       = hop_index;
   assign m_vread_valid     = rst_n & vread_valid_reg;
   assign m_vread_va        = vread_va_reg;

@@ -79,6 +79,12 @@
 `define MPF_HOP_MAX 8
 `define MPF_CHASE_TIMEOUT 256
 `define MPF_CHASE_TIMER_W 9
+`define MPF_CHASE_HOP_LIFE 64
+`define MPF_CHASE_READS_W 7
+`define MPF_CHASE_RING 8
+`define MPF_CHASE_HASH_W 16
+`define MPF_CHASE_LIFE_TICKS 64
+`define MPF_CHASE_LIFE_W 6
 
 // translation and request
 `define MPF_UTLB_ENTRIES 16

@@ -63,11 +63,11 @@ module mpf_link (
     output wire [                `MPF_REC_LANES-1:0] m_probe_valid,
     output wire [`MPF_REC_LANES*`MPF_LINK_IDX_W-1:0] m_probe_index,
     output wire [ `MPF_REC_LANES*`MPF_VA_LINE_W-1:0] m_probe_line,
+    output wire [`MPF_REC_LANES*`MPF_LINE_OFF_W-1:0] m_probe_offset,
     output wire [     `MPF_REC_LANES*`MPF_GEN_W-1:0] m_probe_gen,
 
     // chain tracker state and events
     input wire [                `MPF_CHASE_ENTRIES-1:0] s_hop_valid,
-    input wire [                `MPF_CHASE_ENTRIES-1:0] s_hop_parked,
     input wire [`MPF_CHASE_ENTRIES*`MPF_LINK_IDX_W-1:0] s_hop_index,
     input wire                                          s_cevt_valid,
     input wire [                   `MPF_LINK_IDX_W-1:0] s_cevt_index,
@@ -494,7 +494,6 @@ module mpf_link (
           .ob_remove           (ob_remove[g*(N+1)+:N+1]),
           .entry_valid         (entry_valid[g]),
           .s_hop_valid         (s_hop_valid),
-          .s_hop_parked        (s_hop_parked),
           .s_hop_index         (s_hop_index),
           .s_cevt_valid        (s_cevt_valid),
           .s_cevt_index        (s_cevt_index),
@@ -518,6 +517,7 @@ module mpf_link (
           .m_probe_valid       (m_probe_valid[g]),
           .m_probe_index       (m_probe_index[g*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W]),
           .m_probe_line        (m_probe_line[g*`MPF_VA_LINE_W+:`MPF_VA_LINE_W]),
+          .m_probe_offset      (m_probe_offset[g*`MPF_LINE_OFF_W+:`MPF_LINE_OFF_W]),
           .m_probe_gen         (m_probe_gen[g*GW+:GW]),
           .m_ra_valid          (m_ra_valid[g]),
           .m_ra_hash           (m_ra_hash[g*HW+:HW]),

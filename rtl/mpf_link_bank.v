@@ -57,7 +57,6 @@ module mpf_link_bank #(
 
     // chain tracker
     input wire [                `MPF_CHASE_ENTRIES-1:0] s_hop_valid,
-    input wire [                `MPF_CHASE_ENTRIES-1:0] s_hop_parked,
     input wire [`MPF_CHASE_ENTRIES*`MPF_LINK_IDX_W-1:0] s_hop_index,
     input wire                                          s_cevt_valid,
     input wire [                   `MPF_LINK_IDX_W-1:0] s_cevt_index,
@@ -85,6 +84,7 @@ module mpf_link_bank #(
     output wire                       m_probe_valid,
     output wire [`MPF_LINK_IDX_W-1:0] m_probe_index,
     output wire [ `MPF_VA_LINE_W-1:0] m_probe_line,
+    output wire [`MPF_LINE_OFF_W-1:0] m_probe_offset,
     output wire [     `MPF_GEN_W-1:0] m_probe_gen,
 
     output wire                   m_ra_valid,
@@ -190,7 +190,6 @@ module mpf_link_bank #(
   reg s3_valid_in_reg;
   reg [KW-1:0] s3_k_reg;
   reg s3_hop_active_reg;
-  reg s3_hop_parked_reg;
   reg [S-1:0] s3_obs_valid_reg;
   reg [S*HW-1:0] s3_obs_hash_reg;
   reg [S*A*BW-1:0] s3_obs_beta_reg;
@@ -362,18 +361,13 @@ module mpf_link_bank #(
 
   // hop chase state for this producer
   reg hop_active;
-  reg hop_parked;
   always @(*) begin : p_hop_active
     integer i;
 
     hop_active = 1'b0;
-    hop_parked = 1'b0;
     for (i = 0; i < `MPF_CHASE_ENTRIES; i = i + 1) begin
       if (s_hop_valid[i] && s_hop_index[i*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W] == s2_hash_reg[IW:0]) begin
         hop_active = 1'b1;
-        if (s_hop_parked[i]) begin
-          hop_parked = 1'b1;
-        end
       end
     end
   end
@@ -431,7 +425,6 @@ module mpf_link_bank #(
     s3_valid_in_reg       <= s2_valid_in;
     s3_k_reg              <= s2_k_new;
     s3_hop_active_reg     <= hop_active;
-    s3_hop_parked_reg     <= hop_parked;
     s3_obs_valid_reg      <= obs_apply;
     s3_obs_hash_reg       <= obs_hash;
     s3_obs_beta_reg       <= beta_i;
@@ -576,7 +569,7 @@ module mpf_link_bank #(
 
   wire hop_try = ctrl_hop_en && s3_op_reg && self_pred && !stride_conf;
   wire hop = hop_try && !s3_hop_active_reg;
-  wire grant = hop_try && s3_hop_active_reg && s3_hop_parked_reg;
+  wire grant = hop_try && s3_hop_active_reg;
 
   // k * stride by shift and add; the record address is added one cycle later
   localparam integer KS_W = `MPF_STRIDE_W + KW;
@@ -614,6 +607,7 @@ module mpf_link_bank #(
   reg probe_valid_reg;
   reg [IW:0] probe_index_reg;
   reg [`MPF_VA_LINE_W-1:0] probe_line_reg;
+  reg [`MPF_LINE_OFF_W-1:0] probe_offset_reg;
   reg [GW-1:0] probe_gen_reg;
   reg ra_valid_reg;
   reg [HW-1:0] ra_hash_reg;
@@ -674,6 +668,7 @@ module mpf_link_bank #(
     alloc_slot_beta_reg <= ahead_slot_beta_reg;
     probe_index_reg <= s3_hash_reg[IW:0];
     probe_line_reg <= s3_va_reg[VW-1:`MPF_LINE_OFF_W];
+    probe_offset_reg <= s3_va_reg[`MPF_LINE_OFF_W-1:0];
     probe_gen_reg <= s3_gen_reg;
     ra_hash_reg <= s3_hash_reg;
     ra_on_reg <= runahead;
@@ -693,6 +688,7 @@ module mpf_link_bank #(
   assign m_probe_valid = probe_valid_reg && probe_gen_reg == ctx_gen;
   assign m_probe_index = probe_index_reg;
   assign m_probe_line = probe_line_reg;
+  assign m_probe_offset = probe_offset_reg;
   assign m_probe_gen = probe_gen_reg;
   assign m_ra_valid = ra_valid_reg;
   assign m_ra_hash = ra_hash_reg;

@@ -154,9 +154,9 @@ module mpf_top (
   wire [                             `MPF_REC_LANES-1:0] probe_valid;
   wire [             `MPF_REC_LANES*`MPF_LINK_IDX_W-1:0] probe_index;
   wire [              `MPF_REC_LANES*`MPF_VA_LINE_W-1:0] probe_line;
+  wire [             `MPF_REC_LANES*`MPF_LINE_OFF_W-1:0] probe_offset;
   wire [                  `MPF_REC_LANES*`MPF_GEN_W-1:0] probe_gen;
   wire [                         `MPF_CHASE_ENTRIES-1:0] hop_valid;
-  wire [                         `MPF_CHASE_ENTRIES-1:0] hop_parked;
   wire [         `MPF_CHASE_ENTRIES*`MPF_LINK_IDX_W-1:0] hop_index;
   wire                                                   cevt_valid;
   wire [                            `MPF_LINK_IDX_W-1:0] cevt_index;
@@ -311,9 +311,9 @@ module mpf_top (
       .m_probe_valid     (probe_valid),
       .m_probe_index     (probe_index),
       .m_probe_line      (probe_line),
+      .m_probe_offset    (probe_offset),
       .m_probe_gen       (probe_gen),
       .s_hop_valid       (hop_valid),
-      .s_hop_parked      (hop_parked),
       .s_hop_index       (hop_index),
       .s_cevt_valid      (cevt_valid),
       .s_cevt_index      (cevt_index),
@@ -341,9 +341,9 @@ module mpf_top (
       .s_probe_valid     (probe_valid),
       .s_probe_index     (probe_index),
       .s_probe_line      (probe_line),
+      .s_probe_offset    (probe_offset),
       .s_probe_gen       (probe_gen),
       .m_hop_valid       (hop_valid),
-      .m_hop_parked      (hop_parked),
       .m_hop_index       (hop_index),
       .m_cevt_valid      (cevt_valid),
       .m_cevt_index      (cevt_index),

@@ -1,26 +1,30 @@
 `include "mpf_defs.vh"
 
 module mpf_chase_checker (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        ctx_switch,
-    input logic [                 3:0] state            [`MPF_CHASE_ENTRIES],
-    input logic                        m_vread_valid,
-    input logic [`MPF_CHASE_IDX_W-1:0] m_vread_owner,
-    input logic [`MPF_CHASE_GEN_W-1:0] m_vread_owner_gen,
-    input logic                        m_lread_valid,
-    input logic                        m_lread_ready,
-    input logic [`MPF_CHASE_IDX_W-1:0] m_lread_owner,
-    input logic [`MPF_CHASE_GEN_W-1:0] m_lread_owner_gen,
-    input logic                        s_word_valid,
-    input logic [`MPF_CHASE_IDX_W-1:0] s_word_owner,
-    input logic [`MPF_CHASE_GEN_W-1:0] s_word_owner_gen,
-    input logic                        s_xnote_valid,
-    input logic [`MPF_CHASE_IDX_W-1:0] s_xnote_owner,
-    input logic [`MPF_CHASE_GEN_W-1:0] s_xnote_owner_gen,
-    input logic                        s_rnote_valid,
-    input logic [`MPF_CHASE_IDX_W-1:0] s_rnote_owner,
-    input logic [`MPF_CHASE_GEN_W-1:0] s_rnote_owner_gen
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          ctx_switch,
+    input logic [                   3:0] state            [`MPF_CHASE_ENTRIES],
+    input logic [`MPF_CHASE_ENTRIES-1:0] hop,
+    input logic [`MPF_CHASE_ENTRIES-1:0] ending,
+    input logic [   `MPF_LINK_IDX_W-1:0] index            [`MPF_CHASE_ENTRIES],
+    input logic [        `MPF_GEN_W-1:0] gen              [`MPF_CHASE_ENTRIES],
+    input logic                          m_vread_valid,
+    input logic [  `MPF_CHASE_IDX_W-1:0] m_vread_owner,
+    input logic [  `MPF_CHASE_GEN_W-1:0] m_vread_owner_gen,
+    input logic                          m_lread_valid,
+    input logic                          m_lread_ready,
+    input logic [  `MPF_CHASE_IDX_W-1:0] m_lread_owner,
+    input logic [  `MPF_CHASE_GEN_W-1:0] m_lread_owner_gen,
+    input logic                          s_word_valid,
+    input logic [  `MPF_CHASE_IDX_W-1:0] s_word_owner,
+    input logic [  `MPF_CHASE_GEN_W-1:0] s_word_owner_gen,
+    input logic                          s_xnote_valid,
+    input logic [  `MPF_CHASE_IDX_W-1:0] s_xnote_owner,
+    input logic [  `MPF_CHASE_GEN_W-1:0] s_xnote_owner_gen,
+    input logic                          s_rnote_valid,
+    input logic [  `MPF_CHASE_IDX_W-1:0] s_rnote_owner,
+    input logic [  `MPF_CHASE_GEN_W-1:0] s_rnote_owner_gen
 );
 
   localparam logic [3:0] ST_FREE = 4'd0;
@@ -51,6 +55,46 @@ module mpf_chase_checker (
 
   a_entry_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) overdue == '0);
+
+  // An entry ended by its age may finish a read or a word first; the engine holds one entry for
+  // at most a few cycles per candidate, so 32 cycles cover it.
+  localparam int LIFETIME_SLACK = 32;
+  int age[`MPF_CHASE_ENTRIES];
+  logic [`MPF_CHASE_ENTRIES-1:0] too_old;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < `MPF_CHASE_ENTRIES; i++) begin
+      if (!rst_n || state[i] == ST_FREE) age[i] <= 0;
+      else age[i] <= age[i] + 1;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < `MPF_CHASE_ENTRIES; i++) begin
+      too_old[i] = age[i] > `MPF_CHASE_LIFE_TICKS * (1 << `MPF_CHASE_LIFE_W) + LIFETIME_SLACK;
+    end
+  end
+
+  a_entry_lifetime :
+  assert property (@(posedge clk) disable iff (!rst_n) too_old == '0);
+
+  // one live hop chase per producer index and context generation
+  logic shared_producer;
+
+  always_comb begin
+    shared_producer = 1'b0;
+    for (int i = 0; i < `MPF_CHASE_ENTRIES; i++) begin
+      for (int j = i + 1; j < `MPF_CHASE_ENTRIES; j++) begin
+        if (hop[i] && hop[j] && state[i] != ST_FREE && state[j] != ST_FREE && !ending[i] &&
+            !ending[j] && index[i] == index[j] && gen[i] == gen[j]) begin
+          shared_producer = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_hop_per_producer :
+  assert property (@(posedge clk) disable iff (!rst_n) !shared_producer);
 
   // generation of each entry's read as it left
   logic [`MPF_CHASE_GEN_W-1:0] read_gen[`MPF_CHASE_ENTRIES];
@@ -109,6 +153,10 @@ bind mpf_chase mpf_chase_checker u_mpf_chase_checker (
     .rst_n            (rst_n),
     .ctx_switch       (ctx_switch),
     .state            (state_reg),
+    .hop              (hop_reg),
+    .ending           (ending_reg),
+    .index            (index_reg),
+    .gen              (gen_reg),
     .m_vread_valid    (m_vread_valid),
     .m_vread_owner    (m_vread_owner),
     .m_vread_owner_gen(m_vread_owner_gen),

@@ -46,7 +46,8 @@ endfunction
 function automatic int live_hops(input logic [8:0] index, input bit parked_only);
   int n = 0;
   for (int k = 0; k < ENTRIES; k++) begin
-    if (hop_valid[k] && hop_index[k*9+:9] == index && (!parked_only || hop_parked[k])) n++;
+    if (hop_valid[k] && hop_index[k*9+:9] == index && (!parked_only || u_chase.state_reg[k] == 4'd8))
+      n++;
   end
   return n;
 endfunction
@@ -79,20 +80,19 @@ task automatic wait_parked(input logic [8:0] index, input int limit_cycles);
   #2;
 endtask
 
-task automatic grant(input logic [8:0] index);
-  alloc_valid[0] = 1'b1;
-  alloc_kind[0]  = `MPF_ALLOC_GRANT;
-  alloc_index[0] = index;
-  alloc_gen[0]   = ctx_gen;
+// the grant of a later op carries the op's self-link candidate and its slots
+task automatic grant(input logic [8:0] index, input logic [63:0] va, input slots_t slots);
+  allocate(index[0], `MPF_ALLOC_GRANT, index, ctx_gen, va, 3'd3, slots);
   idle(1);
 endtask
 
-// a later op of the producer, on the probe lane of its bank
-task automatic probe(input logic [8:0] index, input logic [3:0] gen);
-  probe_valid[index[0]] = 1'b1;
-  probe_index[index[0]] = index;
-  probe_line[index[0]]  = '0;
-  probe_gen[index[0]]   = gen;
+// a later op of the producer loading va, on the probe lane of its bank
+task automatic probe(input logic [8:0] index, input logic [3:0] gen, input logic [63:0] va);
+  probe_valid[index[0]]  = 1'b1;
+  probe_index[index[0]]  = index;
+  probe_line[index[0]]   = va[63:6];
+  probe_offset[index[0]] = va[5:0];
+  probe_gen[index[0]]    = gen;
   idle(1);
 endtask
 
@@ -130,8 +130,8 @@ task automatic case_list_walk();
   // each later op (probe, then its grant) releases exactly one hop
   e = ref_hop_chain(node_addr(1), 3'd3, slots, index, 8, 3);
   for (int g = 0; g < 3; g++) begin
-    probe(index, ctx_gen);
-    grant(index);
+    probe(index, ctx_gen, node_addr(1 + g));
+    grant(index, node_addr(2 + g), slots);
     idle(2);
     wait_parked(index, 200);
   end
@@ -143,8 +143,8 @@ task automatic case_list_walk();
   check(live_hops(index, 1) == 1, "list: parked again after producer ops");
 
   // ops of another index or generation release nothing
-  probe(index ^ 9'h002, ctx_gen);
-  probe(index, ctx_gen + 4'd1);
+  probe(index ^ 9'h002, ctx_gen, node_addr(50));
+  probe(index, ctx_gen + 4'd1, node_addr(50));
   idle(100);
   check(read_log.size() == reads_at_limit + 3, "list: foreign probes release no hop");
 
@@ -170,10 +170,10 @@ task automatic case_list_lead();
   idle(1);
   wait_reads(2, 200);
   check(live_hops(index, 1) == 0, "lead: still walking at the first producer op");
-  probe(index, ctx_gen);
+  probe(index, ctx_gen, node_addr(1));
   wait_reads(4, 200);
   check(live_hops(index, 1) == 0, "lead: still walking at the second producer op");
-  probe(index, ctx_gen);
+  probe(index, ctx_gen, node_addr(2));
   wait_parked(index, 1000);
   idle(100);
   check(read_log.size() == 10, $sformatf(
@@ -196,13 +196,13 @@ task automatic case_cyclic_list();
   allocate(1, `MPF_ALLOC_HOP, index, ctx_gen, node_addr(1), 3'd3, slots);
   idle(1);
   idle(600);
-  check(e.note == `MPF_NOTE_DUP, "cyclic: reference ends on a duplicate");
-  check(same_reads(read_log, e.reads), "cyclic: value reads until the filter stops the cycle");
+  check(e.note == REF_END_CYCLE && e.reads.size() == 6, "cyclic: reference ends on the cycle");
+  check(same_reads(read_log, e.reads), "cyclic: value reads until the cycle is seen");
   check(same_lines(l2_read_log, e.l2_reads), "cyclic: each line read from the L2 once");
   check(same_cands(cand_log, e.cands), "cyclic: consumer candidates");
-  check(count_notes(`MPF_NOTE_DUP) == 1, "cyclic: one DUP notice");
+  check(count_notes(`MPF_NOTE_DUP) == 0, "cyclic: no DUP notice");
   check(live_hops(index, 0) == 0, "cyclic: chain ended");
-  check(cnt[`MPF_CNT_DROP_FILTER] >= 1, "cyclic: DROP_FILTER counted");
+  check(cnt[`MPF_CNT_CHASE_CYCLE] == 1, "cyclic: CHASE_CYCLE counted");
 endtask
 
 task automatic case_null_list();

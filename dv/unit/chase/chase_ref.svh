@@ -29,6 +29,23 @@ function automatic logic same_line(input logic [63:0] a, input logic ok_a, input
   return ok_a == ok_b && a[63:6] == b[63:6];
 endfunction
 
+// ends of a hop chase that carry no notice
+localparam int REF_END_CYCLE = 100;
+localparam int REF_END_LIFE = 101;
+
+// hash of a node VA for the walk and cycle checks
+function automatic logic [15:0] ref_hash(input logic [63:0] va);
+  return va[15:0] ^ va[31:16] ^ va[47:32];
+endfunction
+
+// the next hop repeats one of the last eight reads
+function automatic bit ref_seen(input logic [63:0] reads[$], input logic [63:0] next_va);
+  for (int k = reads.size() - 1; k >= 0 && k >= reads.size() - 8; k--) begin
+    if (ref_hash(reads[k]) == ref_hash(next_va)) return 1;
+  end
+  return 0;
+endfunction
+
 typedef struct {
   logic [63:0] reads[$];
   logic [49:0] l2_reads[$];
@@ -114,6 +131,12 @@ function automatic expect_t ref_hop_chain(input logic [63:0] va0, input logic [2
       ok = next_ok;
       if (!has_next) begin
         done = 1;
+      end else if (ref_seen(e.reads, next_va)) begin
+        e.note = REF_END_CYCLE;
+        done   = 1;
+      end else if (e.reads.size() >= `MPF_CHASE_HOP_LIFE) begin
+        e.note = REF_END_LIFE;
+        done   = 1;
       end else if (hops >= limit) begin
         if (releases == 0) begin
           e.parked = 1;

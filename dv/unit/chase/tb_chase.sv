@@ -31,11 +31,11 @@ module tb_chase;
   logic [1:0] probe_valid;
   logic [1:0][`MPF_LINK_IDX_W-1:0] probe_index;
   logic [1:0][`MPF_VA_LINE_W-1:0] probe_line;
+  logic [1:0][`MPF_LINE_OFF_W-1:0] probe_offset;
   logic [1:0][`MPF_GEN_W-1:0] probe_gen;
 
   // chase outputs
   wire [ENTRIES-1:0] hop_valid;
-  wire [ENTRIES-1:0] hop_parked;
   wire [ENTRIES*`MPF_LINK_IDX_W-1:0] hop_index;
   wire cevt_valid;
   wire [`MPF_LINK_IDX_W-1:0] cevt_index;
@@ -129,9 +129,9 @@ module tb_chase;
       .s_probe_valid     (probe_valid),
       .s_probe_index     (probe_index),
       .s_probe_line      (probe_line),
+      .s_probe_offset    (probe_offset),
       .s_probe_gen       (probe_gen),
       .m_hop_valid       (hop_valid),
-      .m_hop_parked      (hop_parked),
       .m_hop_index       (hop_index),
       .m_cevt_valid      (cevt_valid),
       .m_cevt_index      (cevt_index),

@@ -88,7 +88,6 @@ struct Config {
   bool hop_en = true;
   int k_limit = 16;
   bool hop_active[kEntries] = {};
-  bool hop_parked[kEntries] = {};
 };
 
 struct Slot {
@@ -348,7 +347,7 @@ class Model {
       if (self_slot < 0 && pred[s] && pred_self[s]) self_slot = s;
     bool hop_try = cfg.hop_en && self_slot >= 0 && !conf;
     bool hop = hop_try && !cfg.hop_active[index];
-    bool grant = hop_try && cfg.hop_active[index] && cfg.hop_parked[index];
+    bool grant = hop_try && cfg.hop_active[index];
     if (runahead || hop || grant) {
       Alloc a{};
       a.kind = runahead ? 0 : hop ? 1 : 2;

@@ -173,12 +173,10 @@ class Bench {
     int n = 0;
     for (int i = 0; i < 32; i++) {
       put(dut->s_hop_valid, i, 1, 0);
-      put(dut->s_hop_parked, i, 1, 0);
     }
     for (int index = 0; index < kEntries && n < 32; index++) {
       if (!cfg.hop_active[index]) continue;
       put(dut->s_hop_valid, n, 1, 1);
-      put(dut->s_hop_parked, n, 1, cfg.hop_parked[index]);
       put(dut->s_hop_index, n * 9, 9, index);
       n++;
     }
@@ -755,10 +753,9 @@ static int test_hop(Bench &bench) {
   Config cfg = base_config();
   cfg.hop_en = true;
   int fails = 0;
-  for (int mode = 0; mode < 3; mode++) {
+  for (int mode = 0; mode < 2; mode++) {
     Config k = cfg;
     k.hop_active[P & 511] = (mode > 0);
-    k.hop_parked[P & 511] = (mode == 2);
     bench.reset(k);
     Model m;
     m.cfg = k;
@@ -788,8 +785,7 @@ static int test_hop(Bench &bench) {
     int kinds[3] = {};
     for (auto &a : bench.got[1].alloc) kinds[a.kind & 3]++;
     if (mode == 0) c.expect(kinds[1] > 0, "no hop allocation");
-    if (mode == 1) c.expect(bench.got[1].alloc.empty(), "allocation while a chase runs");
-    if (mode == 2) c.expect(kinds[2] > 0, "no grant for a parked chase");
+    if (mode == 1) c.expect(kinds[1] == 0 && kinds[2] > 0, "no grant while a chase runs");
     // with a chase running or starting, only the far consumer D may leave
     for (auto &x : bench.got[1].cand) c.expect(x.va >= 0x300000, "candidate in the hop line", x.va);
     c.expect(!bench.got[1].cand.empty(), "no candidate of the far consumer");
@@ -956,7 +952,6 @@ static int test_random(Bench &bench) {
     pr.stride = int32_t(8 * (1 + rng() % 8));
     pr.va = 0x100000 * (i + 1);
     cfg.hop_active[pr.hash & 511] = (rng() % 4 == 0);
-    cfg.hop_parked[pr.hash & 511] = (rng() % 2 == 0);
     prods.push_back(pr);
   }
   bench.reset(cfg);
