@@ -778,6 +778,400 @@ task automatic case_runahead_dup();
   check(live_hops(9'h0d5, 0) == 0 && cnt[`MPF_CNT_DROP_TIMEOUT] == 0, "dup: every entry freed");
 endtask
 
+// a producer walking from node p: each time its chase parks, it loads the next node (probe)
+// and sends the grant with the node after it; returns when no chase is live for the index
+task automatic walk_producer(input logic [8:0] index, input slots_t slots, inout logic [63:0] p,
+                             input int max_ops);
+  for (int op = 0; op < max_ops; op++) begin
+    int n = 0;
+    while (live_hops(
+        index, 1
+    ) == 0 && live_hops(
+        index, 0
+    ) != 0 && n < 400) begin
+      @(posedge clk);
+      n++;
+    end
+    #2;
+    if (live_hops(index, 0) == 0) break;
+    probe(index, ctx_gen, p);
+    p = mem_word(p);
+    grant(index, p, slots);
+    idle(2);
+  end
+endtask
+
+// cycles of n nodes, dense four to a line (value buffer) or three lines apart (L2)
+function automatic logic [63:0] cycle_addr(input int i, input bit dense);
+  return dense ? 64'h0000_2000_0000 + 64'(i) * 16 : node_addr(i);
+endfunction
+
+task automatic run_cycle(input int n, input bit dense);
+  slots_t slots = list_slots(48'h20_0000);
+  expect_t e;
+  logic [8:0] index = 9'h0e2;
+  logic [63:0] p;
+  bit want_life;
+  bit want_dup;
+  int dup_notes;
+  string name = $sformatf("cycle %0d %s", n, dense ? "dense" : "spread");
+  start(8);
+  for (int i = 0; i < n; i++) begin
+    mem[cycle_addr(i, dense)]   = cycle_addr((i + 1) % n, dense);
+    mem[cycle_addr(i, dense)+8] = 64'(i);
+  end
+  p = cycle_addr(1 % n, dense);
+  e = ref_hop_chain(p, 3'd3, slots, index, 8, 1000);
+  allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, p, 3'd3, slots);
+  idle(1);
+  walk_producer(index, slots, p, 80);
+  idle(100);
+  if (n <= 8) begin
+    check(e.note == REF_END_CYCLE && e.reads.size() == n, {name, ": reference ends on the cycle"});
+    check(cnt[`MPF_CNT_CHASE_CYCLE] == 1 && cnt[`MPF_CNT_CHASE_LIFETIME] == 0, $sformatf(
+          "%s: CHASE_CYCLE %0d, CHASE_LIFETIME %0d",
+          name,
+          cnt[`MPF_CNT_CHASE_CYCLE],
+          cnt[`MPF_CNT_CHASE_LIFETIME]
+          ));
+  end else begin
+    // the dense cycle revisits its first line at the 64th read, which the filter stops
+    want_life = e.note == REF_END_LIFE;
+    want_dup  = e.note == `MPF_NOTE_DUP;
+    dup_notes = count_notes(`MPF_NOTE_DUP);
+    check((want_life || want_dup) && e.reads.size() == `MPF_CHASE_HOP_LIFE, $sformatf(
+          "%s: reference ends within the read limit (note %0d, %0d reads)",
+          name,
+          e.note,
+          e.reads.size()
+          ));
+    check(
+        cnt[`MPF_CNT_CHASE_LIFETIME] == want_life && dup_notes == want_dup &&
+              cnt[`MPF_CNT_CHASE_CYCLE] == 0,
+        $sformatf(
+        "%s: CHASE_LIFETIME %0d, DUP notices %0d, CHASE_CYCLE %0d",
+        name,
+        cnt[`MPF_CNT_CHASE_LIFETIME],
+        dup_notes,
+        cnt[`MPF_CNT_CHASE_CYCLE]
+        ));
+  end
+  check(same_reads(read_log, e.reads), $sformatf(
+        "%s: value reads (%0d, want %0d)", name, read_log.size(), e.reads.size()));
+  check(same_lines(l2_read_log, e.l2_reads), {name, ": L2 value reads"});
+  check(same_cands(cand_log, e.cands), {name, ": consumer candidates"});
+  check(cnt[`MPF_CNT_CHASE_OFFWALK] == 0 && live_hops(index, 0) == 0, {name, ": ended, on walk"});
+endtask
+
+task automatic case_cycles();
+  int sizes[4] = '{1, 2, 3, 64};
+  foreach (sizes[k]) begin
+    run_cycle(sizes[k], 1'b1);
+    run_cycle(sizes[k], 1'b0);
+  end
+endtask
+
+// consecutive nodes in one line are not a cycle
+task automatic case_shared_line_list();
+  slots_t slots = list_slots(48'h20_0000);
+  expect_t e;
+  logic [8:0] index = 9'h0e4;
+  logic [63:0] p;
+  start(8);
+  for (int i = 0; i < 24; i++) begin
+    mem[cycle_addr(i, 1)]   = (i < 23) ? cycle_addr(i + 1, 1) : 64'd0;
+    mem[cycle_addr(i, 1)+8] = 64'(i);
+  end
+  p = cycle_addr(1, 1);
+  e = ref_hop_chain(p, 3'd3, slots, index, 8, 1000);
+  allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, p, 3'd3, slots);
+  idle(1);
+  walk_producer(index, slots, p, 40);
+  idle(100);
+  check(e.note == `MPF_NOTE_NULL && e.reads.size() == 24, $sformatf(
+        "shared line: reference ends at null (note %0d, %0d reads)", e.note, e.reads.size()));
+  check(same_reads(read_log, e.reads), $sformatf(
+        "shared line: every node read (%0d reads)", read_log.size()));
+  check(cnt[`MPF_CNT_CHASE_CYCLE] == 0 && cnt[`MPF_CNT_CHASE_OFFWALK] == 0,
+        "shared line: no cycle or off-walk end");
+  check(count_notes(`MPF_NOTE_NULL) == 1, "shared line: ended at the null page");
+endtask
+
+// the producer leaves list A for list B: the chase ends off its walk and restarts on B
+function automatic logic [63:0] list_b_addr(input int i);
+  return 64'h0000_3000_0000 + 64'(i) * 64'h140 + 64'(i % 2) * 64'h20;
+endfunction
+
+task automatic case_offwalk_restart();
+  slots_t slots = list_slots(48'h10_0000);
+  expect_t e;
+  logic [8:0] index = 9'h0a6;
+  int mark;
+  start(8);
+  for (int i = 0; i < 100; i++) begin
+    mem[node_addr(i)]     = (i < 99) ? node_addr(i + 1) : 64'd0;
+    mem[node_addr(i)+8]   = 64'(i);
+    mem[list_b_addr(i)]   = (i < 99) ? list_b_addr(i + 1) : 64'd0;
+    mem[list_b_addr(i)+8] = 64'(i);
+  end
+  allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, node_addr(1), 3'd3, slots);
+  idle(1);
+  wait_parked(index, 1000);
+  for (int g = 0; g < 2; g++) begin
+    probe(index, ctx_gen, node_addr(1 + g));
+    grant(index, node_addr(2 + g), slots);
+    idle(2);
+    wait_parked(index, 400);
+  end
+  check(read_log.size() == 10 && cnt[`MPF_CNT_CHASE_OFFWALK] == 0, "offwalk: on walk A");
+  mark = read_log.size();
+
+  // walk B: the op loads B0, which the chase does not hold
+  e = ref_hop_chain(list_b_addr(1), 3'd3, slots, index, 8, 0);
+  probe(index, ctx_gen, list_b_addr(0));
+  grant(index, list_b_addr(1), slots);
+  idle(2);
+  wait_parked(index, 1000);
+  idle(20);
+  check(cnt[`MPF_CNT_CHASE_OFFWALK] == 1, $sformatf(
+        "offwalk: CHASE_OFFWALK counted once (got %0d)", cnt[`MPF_CNT_CHASE_OFFWALK]));
+  check(same_reads(read_log[mark:$], e.reads), $sformatf(
+        "offwalk: new chase reads walk B from the op's value (%0d reads)", read_log.size() - mark));
+  check(live_hops(index, 0) == 1, "offwalk: one live chase for the producer");
+
+  // on walk B the next op releases one hop and ends nothing
+  probe(index, ctx_gen, list_b_addr(1));
+  grant(index, list_b_addr(2), slots);
+  idle(2);
+  wait_parked(index, 400);
+  idle(20);
+  check(read_log.size() == mark + 9 && read_log[$] == list_b_addr(9),
+        "offwalk: one more read on walk B");
+  check(cnt[`MPF_CNT_CHASE_OFFWALK] == 1, "offwalk: no second off-walk end");
+endtask
+
+// a one-node cycle, then the same loop walks list B, which gets its value reads
+task automatic case_self_node_then_list();
+  slots_t slots = list_slots(48'h10_0000);
+  logic [8:0] index = 9'h0a8;
+  logic [63:0] x = 64'h0000_2400_0040;
+  int mark;
+  start(8);
+  mem[x] = x;
+  for (int i = 0; i < 100; i++) begin
+    mem[list_b_addr(i)]   = (i < 99) ? list_b_addr(i + 1) : 64'd0;
+    mem[list_b_addr(i)+8] = 64'(i);
+  end
+  allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, x, 3'd3, slots);
+  idle(1);
+  idle(100);
+  check(read_log.size() == 1 && cnt[`MPF_CNT_CHASE_CYCLE] == 1 && live_hops(index, 0) == 0,
+        "self node: one read, then the cycle ends the chase");
+  for (int g = 0; g < 3; g++) begin
+    probe(index, ctx_gen, x);
+    grant(index, x, slots);
+    idle(60);
+  end
+  check(read_log.size() == 4 && cnt[`MPF_CNT_CHASE_CYCLE] == 4,
+        "self node: each op's grant starts a chase that ends on the cycle");
+  mark = read_log.size();
+  probe(index, ctx_gen, x);
+  grant(index, list_b_addr(1), slots);
+  idle(2);
+  wait_parked(index, 1000);
+  idle(20);
+  check(read_log.size() == mark + 8 && read_log[mark] == list_b_addr(1), $sformatf(
+        "self node: list B gets eight value reads (%0d)", read_log.size() - mark));
+endtask
+
+// ops of one producer reaching the last link stage within two cycles each send a hop allocation
+task automatic case_second_hop();
+  slots_t slots = list_slots(48'h10_0000);
+  expect_t e;
+  logic [8:0] index = 9'h0b0;
+  int most = 0;
+  start(8);
+  for (int i = 0; i < 100; i++) begin
+    mem[node_addr(i)]   = (i < 99) ? node_addr(i + 1) : 64'd0;
+    mem[node_addr(i)+8] = 64'(i);
+  end
+  e = ref_hop_chain(node_addr(1), 3'd3, slots, index, 8, 1);
+
+  // op 0 allocates; op 1 probes with it and allocates a cycle later; op 2 two cycles after that
+  allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, node_addr(1), 3'd3, slots);
+  probe_valid[0] = 1'b1;
+  probe_index[0] = index;
+  probe_line[0] = node_addr(1) >> 6;
+  probe_offset[0] = node_addr(1);
+  probe_gen[0] = ctx_gen;
+  idle(1);
+  allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, node_addr(2), 3'd3, slots);
+  idle(1);
+  probe(index, ctx_gen, node_addr(2));
+  allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, node_addr(3), 3'd3, slots);
+  idle(1);
+  for (int c = 0; c < 600; c++) begin
+    if (live_hops(index, 0) > most) most = live_hops(index, 0);
+    @(posedge clk);
+  end
+  #2;
+  check(most == 1, $sformatf("second hop: one live hop entry (most %0d)", most));
+  check(same_reads(read_log, e.reads), $sformatf(
+        "second hop: one chain of reads (%0d, want %0d)", read_log.size(), e.reads.size()));
+  check(cnt[`MPF_CNT_DROP_CHASE_FULL] == 0 && live_hops(index, 1) == 1, "second hop: parked once");
+endtask
+
+// an entry lives at most 64 ticks of its own age phase
+task automatic case_lifetime();
+  slots_t slots = list_slots(48'h10_0000);
+  logic [8:0] index = 9'h0b2;
+  logic [63:0] p = node_addr(1);
+  longint born;
+  longint gone = 0;
+  start(8);
+  for (int i = 0; i < 200; i++) begin
+    mem[node_addr(i)]   = (i < 199) ? node_addr(i + 1) : 64'd0;
+    mem[node_addr(i)+8] = 64'(i);
+  end
+  allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, p, 3'd3, slots);
+  born = cycle;
+  idle(1);
+
+  // one op every 200 cycles keeps the parked chase from timing out
+  for (int c = 0; c < 6000 && gone == 0; c++) begin
+    if (live_hops(index, 0) == 0) gone = cycle;
+    else if (c % 200 == 199) begin
+      probe(index, ctx_gen, p);
+      p = mem_word(p);
+      grant(index, p, slots);
+    end else idle(1);
+  end
+  idle(4);
+  check(gone != 0 && cnt[`MPF_CNT_CHASE_LIFETIME] == 1, $sformatf(
+        "lifetime: chase ended by its age (CHASE_LIFETIME %0d)", cnt[`MPF_CNT_CHASE_LIFETIME]));
+  check(gone - born >= 63 * 64 && gone - born <= 64 * 64 + 4, $sformatf(
+        "lifetime: ended %0d cycles after allocation", gone - born));
+  check(read_log.size() < `MPF_CHASE_HOP_LIFE && cnt[`MPF_CNT_DROP_TIMEOUT] == 0,
+        "lifetime: not the read limit or a timeout");
+endtask
+
+// late events on distinct producers, two a cycle, overflow the event queue
+task automatic case_event_loss();
+  slots_t slots;
+  int late;
+  start(8);
+  slots.valid = 4'b0001;
+  slots.self_link = 4'b0000;
+  slots.alpha = '0;
+  slots.beta = '0;
+  slots.beta[0] = 48'h7000_0000;
+  l2_latency_min = 150;
+  l2_latency_max = 160;
+  for (int c = 0; c < 16; c++) begin
+    allocate(0, `MPF_ALLOC_RUNAHEAD, 9'h100 + 9'(2 * c), ctx_gen, 64'h0000_6200_0000 + 64'(c) * 64,
+             3'd3, slots);
+    allocate(1, `MPF_ALLOC_RUNAHEAD, 9'h101 + 9'(2 * c), ctx_gen, 64'h0000_6200_0008 + 64'(c) * 64,
+             3'd3, slots);
+    idle(1);
+  end
+  idle(60);
+  for (int c = 0; c < 16; c++) begin
+    probe_valid = 2'b11;
+    probe_index[0] = 9'h100 + 9'(2 * c);
+    probe_line[0] = (64'h0000_6200_0000 + 64'(c) * 64) >> 6;
+    probe_gen[0] = ctx_gen;
+    probe_index[1] = 9'h101 + 9'(2 * c);
+    probe_line[1] = (64'h0000_6200_0000 + 64'(c) * 64) >> 6;
+    probe_gen[1] = ctx_gen;
+    idle(1);
+  end
+  idle(40);
+  late = 0;
+  foreach (event_kind_log[k]) if (event_kind_log[k] == `MPF_CEVT_LATE) late++;
+  check(cnt[`MPF_CNT_DROP_CHASE_EVT] > 0, $sformatf(
+        "event loss: DROP_CHASE_EVT counted (%0d)", cnt[`MPF_CNT_DROP_CHASE_EVT]));
+  check(late + cnt[`MPF_CNT_DROP_CHASE_EVT] == 32, $sformatf(
+        "event loss: %0d delivered and %0d lost of 32", late, cnt[`MPF_CNT_DROP_CHASE_EVT]));
+endtask
+
+// stride table verdicts of the specification, for the run-ahead stride-change bound
+typedef struct {
+  bit seen;
+  logic [63:0] last;
+  logic signed [23:0] stride;
+  int q;
+} stride_t;
+
+function automatic bit ref_stride_step(ref stride_t st, input logic [63:0] a);
+  logic signed [63:0] diff;
+  bit match;
+  bit conf;
+  if (!st.seen) begin
+    st.seen = 1;
+    st.last = a;
+    st.stride = 0;
+    st.q = 0;
+    return 0;
+  end
+  diff  = a - st.last;
+  match = diff == 64'(st.stride);
+  conf  = st.q >= 2 && match && st.stride != 0;
+  if (match) st.q = (st.q == 3) ? 3 : st.q + 1;
+  else begin
+    if (st.q != 3) st.stride = 24'(diff);
+    st.q = (st.q == 0) ? 0 : st.q - 1;
+  end
+  st.last = a;
+  return conf;
+endfunction
+
+task automatic case_stride_change();
+  slots_t slots;
+  stride_t st;
+  logic [8:0] index = 9'h0c0;
+  logic [63:0] a;
+  logic [63:0] want[$];
+  int first_new[2];
+  int stride_of[$];
+  int k = 2;
+  start(8);
+  slots.valid = 4'b0001;
+  slots.self_link = 4'b0000;
+  slots.alpha = '0;
+  slots.beta = '0;
+  slots.beta[0] = 48'h0010_0000;
+  first_new = '{-1, -1};
+  st.seen = 0;
+
+  // stride 64 from op 0, stride 192 from op 16, base moved by 1 MiB at op 32
+  a = 64'h0000_5000_0000;
+  for (int n = 0; n < 48; n++) begin
+    int s = (n < 16) ? 64 : 192;
+    if (n > 0) a = a + 64'(s) + ((n == 32) ? 64'h10_0000 : 64'd0);
+    if (ref_stride_step(st, a)) begin
+      allocate(0, `MPF_ALLOC_RUNAHEAD, index, ctx_gen, a + 64'(k) * 64'(st.stride), 3'd3, slots);
+      want.push_back(a + 64'(k) * 64'(st.stride));
+      stride_of.push_back(st.stride);
+      if (n >= 16 && n < 32 && first_new[0] < 0 && st.stride == 192) first_new[0] = n;
+      if (n >= 32 && first_new[1] < 0) first_new[1] = n;
+    end
+    idle(1);
+    idle(6);
+  end
+  idle(200);
+  check(first_new[0] >= 16 && first_new[0] <= 16 + 4, $sformatf(
+        "stride change: new stride read by op %0d", first_new[0]));
+  check(first_new[1] >= 32 && first_new[1] <= 32 + 4, $sformatf(
+        "base change: new base read by op %0d", first_new[1]));
+  check(same_reads(read_log, want), $sformatf(
+        "stride change: one read per confident op at a + K * stride (%0d, want %0d)",
+        read_log.size(),
+        want.size()
+        ));
+  check(cnt[`MPF_CNT_DROP_TIMEOUT] == 0 && cnt[`MPF_CNT_CHASE_LIFETIME] == 0,
+        "stride change: entries end by their words");
+endtask
+
 task automatic run_cases();
   $display("case list_walk");
   case_list_walk();
@@ -809,4 +1203,20 @@ task automatic run_cases();
   case_random_runahead();
   $display("case runahead_dup");
   case_runahead_dup();
+  $display("case cycles");
+  case_cycles();
+  $display("case shared_line_list");
+  case_shared_line_list();
+  $display("case offwalk_restart");
+  case_offwalk_restart();
+  $display("case self_node_then_list");
+  case_self_node_then_list();
+  $display("case second_hop");
+  case_second_hop();
+  $display("case lifetime");
+  case_lifetime();
+  $display("case event_loss");
+  case_event_loss();
+  $display("case stride_change");
+  case_stride_change();
 endtask
