@@ -129,11 +129,7 @@ module mpf_chase (
   reg [TIMER_W-1:0] timer_reg[0:ENTRIES-1];
   reg [IDX_W-1:0] leader_reg[0:ENTRIES-1];
   reg [`MPF_WORD_W-1:0] word_reg[0:ENTRIES-1];
-  reg [SLOTS-1:0] slot_valid_reg[0:ENTRIES-1];
-  reg [SLOTS-1:0] slot_self_reg[0:ENTRIES-1];
-  reg [SLOTS*`MPF_ALPHA_W-1:0] slot_alpha_reg[0:ENTRIES-1];
-  // a flat vector keeps the betas in flops, since two allocations a cycle need two write ports
-  reg [ENTRIES*SLOTS*`MPF_BETA_W-1:0] slot_beta_reg;
+  reg [ENTRIES-1:0] payload_lane_reg;
 
   reg [STATE_W-1:0] state_next[0:ENTRIES-1];
 
@@ -347,6 +343,15 @@ module mpf_chase (
   wire [`MPF_VA_W-1:0] done_va;
   wire done_va_ok;
 
+  // Each allocation lane writes its own payload RAM, because two allocations can arrive in one
+  // cycle. The read address is held while the engine stalls, so the RAM output stays valid.
+  localparam integer PAYLOAD_W = SLOTS * (2 + `MPF_ALPHA_W + `MPF_BETA_W);
+  localparam integer BETA_LSB = SLOTS * (2 + `MPF_ALPHA_W);
+  wire [LANES*PAYLOAD_W-1:0] payload_rdata;
+  wire [IDX_W-1:0] payload_raddr = ready_take ? ready_pick : engine_entry_reg;
+  wire [PAYLOAD_W-1:0] payload = payload_lane_reg[engine_entry_reg] ?
+      payload_rdata[PAYLOAD_W+:PAYLOAD_W] : payload_rdata[0+:PAYLOAD_W];
+
   mpf_chase_pick u_ready_pick (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -383,10 +388,10 @@ module mpf_chase (
       .s_hop       (hop_reg[engine_entry_reg]),
       .s_index     (index_reg[engine_entry_reg]),
       .s_gen       (gen_reg[engine_entry_reg]),
-      .s_slot_valid(slot_valid_reg[engine_entry_reg]),
-      .s_slot_self (slot_self_reg[engine_entry_reg]),
-      .s_slot_alpha(slot_alpha_reg[engine_entry_reg]),
-      .s_slot_beta (slot_beta_reg[engine_entry_reg*SLOTS*`MPF_BETA_W+:SLOTS*`MPF_BETA_W]),
+      .s_slot_valid(payload[0+:SLOTS]),
+      .s_slot_self (payload[SLOTS+:SLOTS]),
+      .s_slot_alpha(payload[2*SLOTS+:SLOTS*`MPF_ALPHA_W]),
+      .s_slot_beta (payload[BETA_LSB+:SLOTS*`MPF_BETA_W]),
       .m_done_valid(done_valid),
       .m_done_entry(done_entry),
       .m_done_next (done_next),
@@ -534,8 +539,32 @@ module mpf_chase (
 
   wire [LANES-1:0] alloc_full = alloc_new & ~alloc_take;
 
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_payload
+      mpf_ram_1r1w #(
+          .DEPTH (ENTRIES),
+          .WIDTH (PAYLOAD_W),
+          .ADDR_W(IDX_W)
+      ) u_payload (
+          .clk(clk),
+          .ren(1'b1),
+          .raddr(payload_raddr),
+          .rdata(payload_rdata[lane*PAYLOAD_W+:PAYLOAD_W]),
+          .wen(alloc_take[lane]),
+          .waddr(alloc_entry[lane]),
+          .wdata({
+            s_alloc_slot_beta[lane*SLOTS*`MPF_BETA_W+:SLOTS*`MPF_BETA_W],
+            s_alloc_slot_alpha[lane*SLOTS*`MPF_ALPHA_W+:SLOTS*`MPF_ALPHA_W],
+            s_alloc_slot_self[lane*SLOTS+:SLOTS],
+            s_alloc_slot_valid[lane*SLOTS+:SLOTS]
+          })
+      );
+    end
+  endgenerate
+
   // late check
-  reg  [LANES-1:0] probe_late;
+  reg [LANES-1:0] probe_late;
 
   always @(*) begin : p_probe_late
     integer i;
@@ -779,11 +808,7 @@ module mpf_chase (
           va_ok_reg[i] <= s_alloc_va_ok[l];
           funct3_reg[i] <= s_alloc_funct3[l*`MPF_FUNCT3_W+:`MPF_FUNCT3_W];
           hops_reg[i] <= {`MPF_HOP_W{1'b0}};
-          slot_valid_reg[i] <= s_alloc_slot_valid[l*SLOTS+:SLOTS];
-          slot_self_reg[i] <= s_alloc_slot_self[l*SLOTS+:SLOTS];
-          slot_alpha_reg[i] <= s_alloc_slot_alpha[l*SLOTS*`MPF_ALPHA_W+:SLOTS*`MPF_ALPHA_W];
-          slot_beta_reg[i*SLOTS*`MPF_BETA_W+:SLOTS*`MPF_BETA_W] <=
-              s_alloc_slot_beta[l*SLOTS*`MPF_BETA_W+:SLOTS*`MPF_BETA_W];
+          payload_lane_reg[i] <= l[0];
         end
       end
     end
