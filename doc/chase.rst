@@ -31,7 +31,12 @@ The unit has four modules.
 Entry
 -----
 
-Every field is in flops, about 380 bits per entry.
+The payload (208 bits) is held in two 32-word 1R1W RAMs behind
+``mpf_ram_1r1w``, one per allocation lane, because two allocations can arrive
+in one cycle. The entry records which lane's RAM holds its payload. The RAM is
+read in the cycle an entry is picked for the engine and read again at the same
+address while the engine stalls. Every other field is in flops, about 310 bits
+per entry.
 
 .. list-table::
    :header-rows: 1
@@ -72,9 +77,24 @@ Every field is in flops, about 380 bits per entry.
    * - word
      - 64
      - Returned word.
-   * - payload
-     - 208
-     - Four slots of valid, self, ``alpha`` code and 48-bit ``beta``.
+   * - payload lane
+     - 1
+     - Allocation lane whose payload RAM holds the four slots of valid,
+       self, ``alpha`` code and 48-bit ``beta``.
+   * - reads
+     - 7
+     - Reads sent by a hop entry since its allocation (0 to 64).
+   * - walk history
+     - 128
+     - Hashes of the VAs of the last eight reads of a hop entry, read ``n``
+       (counted from 1) in slot ``(n - 1) mod 8``.
+   * - age
+     - 6
+     - Lifetime ticks since allocation. See `Lifetime`_.
+   * - ending
+     - 1
+     - Set when an entry is ended while it is in SENDING or BUSY. See
+       `Walk check`_.
    * - drain
      - 1
      - Set in a FREE entry whose read was abandoned by a timeout and is not
@@ -142,11 +162,19 @@ Allocation
 
 Allocations arrive valid-only on two lanes. Lane 0 takes the lowest free
 entry and lane 1 the highest. An allocation whose generation differs from
-``ctx_gen`` is dropped (``DROP_STALE``), and a run-ahead or hop allocation
-with no free entry is dropped (``DROP_CHASE_FULL``). ``RUNAHEAD`` counts the
-run-ahead allocations taken. A grant needs no action, because the probe of the
-same producer op has already released the hop (see `Hop chase`_). A grant of
-an older generation is still counted as ``DROP_STALE``. An allocation of the new generation in the cycle of a context switch is taken
+``ctx_gen`` is dropped (``DROP_STALE``), and an allocation that needs an entry
+and finds none free is dropped (``DROP_CHASE_FULL``). ``RUNAHEAD`` counts the
+run-ahead allocations taken.
+
+A hop allocation or a grant is compared with every live hop entry, that is
+every hop entry that is not FREE and not ending. When one holds the same
+producer index and context generation, the allocation is a grant and needs no
+action, because the probe of the same producer op has already released the
+hop (see `Hop chase`_). Otherwise it starts a hop chase from its VA, whatever
+its kind. The first rule keeps the ops that reach the last link stage within
+two cycles of a hop-allocating op, before ``m_hop_valid`` shows the new
+entry, from starting a second chase. The second restarts a chase in the cycle
+after an op has ended it (see `Walk check`_). An allocation of the new generation in the cycle of a context switch is taken
 after the entries are cleared.
 
 Read issue
@@ -215,7 +243,9 @@ entry is, walking or parked. The allocating op's own probe leaves
 ``mpf_link`` one cycle before its allocation and is not counted.
 
 A hop entry updated in stage 3 goes to ISSUE with the next VA when its hop
-count is below ``ctrl_hop_limit``, and to PARK with the next VA otherwise. A
+count is below the hop limit, and to PARK with the next VA otherwise. The
+hop limit is ``ctrl_hop_limit``, and a value above ``MPF_HOP_MAX`` (8) acts as
+8, so the hops ahead of the producer always fit the walk history. A
 parked entry goes back to ISSUE in the cycle after its hop count falls below
 the limit, so the chase stays ``ctrl_hop_limit`` hops ahead of the producer.
 A lower limit written while the chase is further ahead parks it until the
@@ -224,8 +254,50 @@ producer has caught up. A notice
 ends the chain, which is how a null-terminated list ends at the null page
 and how a cyclic list stops at the filter.
 
-``m_hop_valid``, ``m_hop_parked`` and ``m_hop_index`` decode the entry
-registers: valid for every hop entry that is not FREE, parked in PARK.
+``m_hop_valid`` and ``m_hop_index`` decode the entry registers: valid for
+every live hop entry.
+
+Walk check
+----------
+
+A probe carries the full VA of the producer op's load (``s_probe_line`` and
+``s_probe_offset``). For each live hop entry whose producer index and
+generation equal the probe's, with a hop count of 1 or more, the probe VA's
+hash is compared with walk history slot ``(reads - hops) mod 8``, which holds
+the read made for the instance the op has just loaded. The hash is
+``VA[15:0] ^ VA[31:16] ^ VA[47:32]``. When they differ the entry ends with
+``CHASE_OFFWALK``. The grant that the same op sends one cycle later then finds
+no live entry and starts a new chase from the op's self-link candidate. The
+link bank sends a grant from every op of a self-link producer with an active
+chase, parked or not.
+
+An entry ended by a probe or by its age is marked ending and leaves the
+live set at once. It is freed in the next cycle, or, when it is in SENDING
+or BUSY, in the first cycle after that step. An ending entry is not picked
+for a read, a local read or the engine, and its engine result frees it. An
+entry freed from WAIT is drained as after a timeout. A probe or age end in
+the cycle of a notice, a timeout or a stage-3 end of the same entry is not
+counted, so every end has one reason.
+
+Cycle and read limit
+--------------------
+
+In stage 3 the next hop VA of a hop entry is hashed and compared with the
+valid slots of its walk history (``min(reads, 8)`` of them). A match ends the
+entry with ``CHASE_CYCLE``. Otherwise an entry that has sent
+``MPF_CHASE_HOP_LIFE`` (64) reads ends with ``CHASE_LIFETIME``. In both cases
+the candidates of the last word are still sent.
+
+Lifetime
+--------
+
+A 6-bit cycle count runs from reset. Entry ``i`` takes a lifetime tick in
+each cycle in which the count equals ``2 * i``, so no two entries tick
+together, and a live entry that takes its 64th tick ends with
+``CHASE_LIFETIME``. Every entry therefore ends within 4,096 cycles of its
+allocation and, when it was sending a read or in the engine, is freed a few
+cycles later. Run-ahead entries are normally freed far sooner by their word
+or by ``CHASE_TIMEOUT``.
 
 Late check and events
 ---------------------
@@ -283,6 +355,13 @@ Counters
      - Run-ahead allocation taken.
    * - ``HOPS``
      - Read sent by a hop entry, value read or local read.
+   * - ``CHASE_OFFWALK``
+     - Hop entry ended by a probe off its walk. At most one per probe lane.
+   * - ``CHASE_CYCLE``
+     - Hop entry ended on a next VA already in its walk history.
+   * - ``CHASE_LIFETIME``
+     - Hop entry ended after 64 reads, or entry ended by its 64th lifetime
+       tick. At most two per cycle.
 
 Assertions
 ----------
@@ -292,7 +371,11 @@ for more than ``CHASE_TIMEOUT`` cycles, and that an entry moves to READY only
 on a word whose ``owner_gen`` equals the one its own read left with (tracked by
 the checker from ``m_vread`` and ``m_lread``) and never from FREE. It also
 checks that a value read or local read never leaves with an owner and
-``owner_gen`` still carried by an unanswered read.
+``owner_gen`` still carried by an unanswered read. Two further assertions
+bound the lifetime and the hop chases: no entry stays out of FREE for more
+than 4,096 + 32 cycles (the 32 cover a read or an engine step finished after
+the end), and no two live hop entries share a producer index and context
+generation.
 
 Unit testbench
 --------------
@@ -319,8 +402,38 @@ from a reference of the chase rules in ``chase_ref.svh``. The script prints
      - Two producer ops while the chase walks its first hops: ten reads, then
        park.
    * - Cyclic list
-     - Six-node cycle: each line read once, the seventh read gets ``DUP``
-       and the chain ends.
+     - Six-node cycle: each line read once, and the word of the sixth read
+       ends the chain with ``CHASE_CYCLE``.
+   * - Cycles
+     - Cycles of 1, 2, 3 and 64 nodes, four nodes to a line (value buffer)
+       and three lines apart (L2), walked by producer ops: cycles of up to
+       three nodes end with ``CHASE_CYCLE`` after one pass, the 64-node
+       cycles end at the 64th read (``CHASE_LIFETIME``, or a ``DUP`` notice
+       when that read returns to a line still in the filter).
+   * - Shared lines
+     - A null-terminated list of 24 nodes, four to a line: every node is
+       read, no cycle end.
+   * - Off-walk restart
+     - Walk A, then the producer loads the first node of list B: one
+       ``CHASE_OFFWALK``, the op's grant starts a chase that reads B, and
+       the next op on B releases one hop.
+   * - One-node cycle, then a list
+     - Each op on the one-node cycle starts a chase that ends with
+       ``CHASE_CYCLE`` after one read, and the op that moves to list B gets
+       eight value reads on B.
+   * - Second hop
+     - Three hop allocations of one producer in four cycles, with probes:
+       one live hop entry, one chain of reads.
+   * - Lifetime
+     - A parked chase released every 200 cycles ends with
+       ``CHASE_LIFETIME`` between 4,032 and 4,100 cycles after allocation.
+   * - Lost events
+     - Late probes on 32 producers, two a cycle: ``DROP_CHASE_EVT`` is
+       counted, and delivered plus lost events make 32.
+   * - Stride change
+     - Verdicts from a stride-table reference: after a stride change and a
+       base change the run-ahead reads follow the new stride or base within
+       four ops, one read per confident op.
    * - Null-terminated list
      - Five nodes: the read at VA 0 gets ``NULL`` and the chain ends.
    * - Run-ahead

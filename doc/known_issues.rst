@@ -84,21 +84,24 @@ Design
      - Each link bank queues up to 8 flips toward the dependence table. A
        flip lost to a full queue is not counted, because no counter index
        was assigned to it.
-   * - Possible second hop chase
-     - An op of the same producer that reaches the last link stage within
-       about two cycles of a hop-allocating op does not yet see the chase as
-       active and could allocate a second hop entry for the producer. Found
-       by reading the code, not by a test.
    * - Held chase entry
      - A chase entry that times out with its read still outstanding is not
        reused until that read is answered. If another unit broke the
        one-answer-per-read rule, the entry would stay out of use until the
        next context switch or reset.
    * - Short cyclic lists
-     - A cyclic list of four nodes or fewer is answered from the value
-       buffer, so the filter does not end its chase. The chase is still
-       bounded by the hop limit and the producer's ops, and no line is
-       requested twice.
+     - A chase on a cycle of up to eight nodes ends after one pass, and the
+       next op of a producer still walking the cycle starts a new chase. Such
+       a producer costs about one read per op, mostly value-buffer hits.
+   * - Chase behind its producer
+     - A chase that the producer overtakes is compared with a read made for
+       an instance already passed and is restarted at the producer's
+       position, counted as ``CHASE_OFFWALK`` (8 of them in
+       ``test-top-list_cyclic``).
+   * - Walk hash aliasing
+     - The walk and cycle checks compare 16-bit hashes. Two node VAs that
+       differ above bit 15 can share a hash, which ends a chase early as a
+       cycle or lets an off-walk op pass. The next op is checked again.
    * - Filter kept across a context switch
      - The first value read of a new context to a line the old context
        requested within the filter window is dropped as a duplicate and
@@ -134,8 +137,8 @@ Verification
    * - ``mpf_req`` unit paths
      - ``mpf_req`` has no testbench of its own. Prefetch-to-L1 through it, a
        translated value read waiting on an outstanding read of its line, the
-       ``DROP_WITHDRAW`` count, all four value-buffer lines held, and
-       ``DROP_CHASE_EVT`` are not aimed at by any unit case.
+       ``DROP_WITHDRAW`` count and all four value-buffer lines held are not
+       aimed at by any unit case.
    * - Noise target missed on the ``rand_values`` trace
      - The noise target is met on the random-value test (``test-top-noise``,
        0 prefetches in 10,000 loads). On the ``rand_values`` trace, whose

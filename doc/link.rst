@@ -201,14 +201,14 @@ Let ``conf`` be a valid, confident stride verdict for the record.
      - Kind HOP, ``va`` = candidate of the lowest predicting self slot,
        funct3, predicting slots
    * - Grant
-     - As for a hop, but a chase is active and one of them is parked
-     - Kind GRANT, index and generation
+     - As for a hop, but a chase is active for the index
+     - Kind GRANT, with the same fields as a hop allocation
    * - Run-ahead notice
      - ``conf``
      - Producer hash, ``on`` = run-ahead allocated
    * - Probe
      - Tag match
-     - Index, record VA line, generation
+     - Index, record VA (line and offset), generation
    * - Direct candidates
      - ``ctrl_direct_en``, and not (run-ahead allocated and proven)
      - One per predicting slot and VA line, lowest slot first, pf_id
