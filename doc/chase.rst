@@ -272,7 +272,7 @@ link bank sends a grant from every op of a self-link producer with an active
 chase, parked or not.
 
 An entry ended by a probe or by its age is marked ending and leaves the
-live set at once. It is freed in the next cycle, or, when it is in SENDING
+live set in the next cycle. It is freed in that cycle, or, when it is in SENDING
 or BUSY, in the first cycle after that step. An ending entry is not picked
 for a read, a local read or the engine, and its engine result frees it. An
 entry freed from WAIT is drained as after a timeout. A probe or age end in

@@ -505,11 +505,13 @@ it has sent less the producer's later ops (never below 0), and the hashes of
 the VAs of its last eight reads. The hash of a VA is ``VA[15:0] ^ VA[31:16] ^
 VA[47:32]``, so two node VAs that differ only in bits 15:0, such as two nodes
 in one line, never share a hash. Every later op of the producer with ``hops``
-of 1 or more is compared with the read sent ``hops`` reads earlier, which is
-the chase's address for that instance. When the hashes differ the chase is
-off the walk. It ends (``CHASE_OFFWALK``), and because no live chase then
-holds the producer, the op's own hop allocation starts a new chase from the
-op's value. An op with ``hops`` at 0 is not compared. A chase that has fallen
+of 1 or more is compared, by the hash of the VA it loaded, with the chase's
+``hops``-th most recent read (the most recent one when ``hops`` is 1), which is
+the chase's address for that instance. The value of ``hops`` is taken before
+the op releases its hop. When the hashes differ the chase is off the walk. It
+ends (``CHASE_OFFWALK``) and stops holding the producer from the next cycle,
+so the op's own hop allocation or grant, which follows its probe by one
+cycle, starts a new chase from the op's value. An op with ``hops`` at 0 is not compared. A chase that has fallen
 behind its producer is therefore compared against a read made for an instance
 the producer has already passed, so it is restarted from the producer's
 position in the same way.
