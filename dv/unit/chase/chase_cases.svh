@@ -1172,51 +1172,104 @@ task automatic case_stride_change();
         "stride change: entries end by their words");
 endtask
 
+// +CASE=<name> runs one case
+function automatic bit selected(input string name);
+  string only;
+  if (!$value$plusargs("CASE=%s", only)) return 1;
+  return only == name;
+endfunction
+
 task automatic run_cases();
-  $display("case list_walk");
-  case_list_walk();
-  $display("case list_lead");
-  case_list_lead();
-  $display("case cyclic_list");
-  case_cyclic_list();
-  $display("case null_list");
-  case_null_list();
-  $display("case runahead_late");
-  case_runahead_late();
-  $display("case timeout");
-  case_timeout();
-  $display("case timeout_reuse");
-  case_timeout_reuse();
-  $display("case event_burst");
-  case_event_burst();
-  $display("case context_switch");
-  case_context_switch();
-  $display("case error_backpressure");
-  case_error_backpressure();
-  $display("case full_tracker");
-  case_full_tracker();
-  $display("case tlb_flush");
-  case_tlb_flush();
-  $display("case reset_mid_traffic");
-  case_reset_mid_traffic();
-  $display("case random_runahead");
-  case_random_runahead();
-  $display("case runahead_dup");
-  case_runahead_dup();
-  $display("case cycles");
-  case_cycles();
-  $display("case shared_line_list");
-  case_shared_line_list();
-  $display("case offwalk_restart");
-  case_offwalk_restart();
-  $display("case self_node_then_list");
-  case_self_node_then_list();
-  $display("case second_hop");
-  case_second_hop();
-  $display("case lifetime");
-  case_lifetime();
-  $display("case event_loss");
-  case_event_loss();
-  $display("case stride_change");
-  case_stride_change();
+  if (selected("list_walk")) begin
+    $display("case list_walk");
+    case_list_walk();
+  end
+  if (selected("list_lead")) begin
+    $display("case list_lead");
+    case_list_lead();
+  end
+  if (selected("cyclic_list")) begin
+    $display("case cyclic_list");
+    case_cyclic_list();
+  end
+  if (selected("null_list")) begin
+    $display("case null_list");
+    case_null_list();
+  end
+  if (selected("runahead_late")) begin
+    $display("case runahead_late");
+    case_runahead_late();
+  end
+  if (selected("timeout")) begin
+    $display("case timeout");
+    case_timeout();
+  end
+  if (selected("timeout_reuse")) begin
+    $display("case timeout_reuse");
+    case_timeout_reuse();
+  end
+  if (selected("event_burst")) begin
+    $display("case event_burst");
+    case_event_burst();
+  end
+  if (selected("context_switch")) begin
+    $display("case context_switch");
+    case_context_switch();
+  end
+  if (selected("error_backpressure")) begin
+    $display("case error_backpressure");
+    case_error_backpressure();
+  end
+  if (selected("full_tracker")) begin
+    $display("case full_tracker");
+    case_full_tracker();
+  end
+  if (selected("tlb_flush")) begin
+    $display("case tlb_flush");
+    case_tlb_flush();
+  end
+  if (selected("reset_mid_traffic")) begin
+    $display("case reset_mid_traffic");
+    case_reset_mid_traffic();
+  end
+  if (selected("random_runahead")) begin
+    $display("case random_runahead");
+    case_random_runahead();
+  end
+  if (selected("runahead_dup")) begin
+    $display("case runahead_dup");
+    case_runahead_dup();
+  end
+  if (selected("cycles")) begin
+    $display("case cycles");
+    case_cycles();
+  end
+  if (selected("shared_line_list")) begin
+    $display("case shared_line_list");
+    case_shared_line_list();
+  end
+  if (selected("offwalk_restart")) begin
+    $display("case offwalk_restart");
+    case_offwalk_restart();
+  end
+  if (selected("self_node_then_list")) begin
+    $display("case self_node_then_list");
+    case_self_node_then_list();
+  end
+  if (selected("second_hop")) begin
+    $display("case second_hop");
+    case_second_hop();
+  end
+  if (selected("lifetime")) begin
+    $display("case lifetime");
+    case_lifetime();
+  end
+  if (selected("event_loss")) begin
+    $display("case event_loss");
+    case_event_loss();
+  end
+  if (selected("stride_change")) begin
+    $display("case stride_change");
+    case_stride_change();
+  end
 endtask
