@@ -390,7 +390,9 @@ checkers, a translation stand-in with identity pages and the null and
 canonical checks, and an L2 model that answers value reads from a memory
 image after 20 to 40 cycles unless a case says otherwise (fixed seed). Expected reads and candidates come
 from a reference of the chase rules in ``chase_ref.svh``. The script prints
-``N passed, N failed`` last and exits non-zero on a failure.
+``N passed, N failed`` last and exits non-zero on a failure. The simulation
+binary (``$BUILD/chase/obj/Vtb_chase``) runs a single case when given
+``+CASE=<name>``, the name printed as ``case <name>``.
 
 .. list-table::
    :header-rows: 1
