@@ -483,9 +483,11 @@ duplicate of a line already requested.
 A run-ahead entry reads one value and ends, so it never carries a stride
 forward. When a stride-confident producer changes its stride or its base,
 the op that sees the change is not stride-confident and allocates nothing.
-Run-ahead reads at the new stride start with the first op that is
-stride-confident again, which is at most four ops after the change (two
-mismatches, then two matches, because of the hysteresis of ``Q``). Entries
+Run-ahead reads at the new stride or base start with the first op that is
+stride-confident again. While the producer stays in the stride training
+cache, that op comes at most four ops after the change: the worst case is a
+base change at ``Q = 2``, which takes two mismatches and two matches before
+``Q`` is 2 again. Entries
 allocated before the change still make their one read each and end within
 the entry lifetime below.
 
