@@ -440,6 +440,11 @@ binary (``$BUILD/chase/obj/Vtb_chase``) runs a single case when given
      - Verdicts from a stride-table reference: after a stride change and a
        base change the run-ahead reads follow the new stride or base within
        four ops, one read per confident op.
+   * - Random walks
+     - Two producers (one per bank), each making 40 ops over three lists and
+       jumping to an unread node of another list at about one op in five:
+       the reads equal the walk reference's, with one ``CHASE_OFFWALK`` per
+       jump.
    * - Null-terminated list
      - Five nodes: the read at VA 0 gets ``NULL`` and the chain ends.
    * - Run-ahead

@@ -1172,6 +1172,83 @@ task automatic case_stride_change();
         "stride change: entries end by their words");
 endtask
 
+// three lists; the producer walks one and now and then jumps to an unread node of another
+function automatic logic [63:0] walk_node(input int list, input int i);
+  return 64'h0000_4000_0000 + 64'(list) * 64'h100_0000 + 64'(i) * 64'hc0 + 64'(i % 4) * 64'h10;
+endfunction
+
+task automatic case_random_walks();
+  slots_t slots = list_slots(48'h10_0000);
+  logic [63:0] want[$];
+  logic [63:0] ahead[$];
+  logic [63:0] p;
+  logic [8:0] index;
+  int pos[3];
+  int list;
+  int jumps;
+  int bad = 0;
+  for (int run = 0; run < 2; run++) begin
+    start(8);
+    index = run ? 9'h1c3 : 9'h1c2;
+    for (int l = 0; l < 3; l++) begin
+      for (int i = 0; i < 1200; i++) begin
+        mem[walk_node(l, i)]   = walk_node(l, i + 1);
+        mem[walk_node(l, i)+8] = 64'(i);
+      end
+    end
+    want.delete();
+    ahead.delete();
+    jumps = 0;
+    pos = '{0, 0, 0};
+    list = 0;
+
+    // the op on node 0 of list 0 starts the chase: eight reads ahead
+    p = walk_node(0, 1);
+    for (int k = 1; k <= 8; k++) ahead.push_back(walk_node(0, k));
+    foreach (ahead[k]) want.push_back(ahead[k]);
+    allocate(index[0], `MPF_ALLOC_HOP, index, ctx_gen, p, 3'd3, slots);
+    idle(1);
+    for (int op = 0; op < 40; op++) begin
+      logic [63:0] x;
+      wait_parked(index, 600);
+      if ($urandom_range(4) == 0) begin
+        // jump 100 nodes past anything read in another list
+        list = (list + 1 + $urandom_range(1)) % 3;
+        pos[list] = pos[list] + 100;
+        x = walk_node(list, pos[list]);
+        jumps++;
+        ahead.delete();
+        for (int k = 1; k <= 8; k++) ahead.push_back(walk_node(list, pos[list] + k));
+        foreach (ahead[k]) want.push_back(ahead[k]);
+      end else begin
+        x = ahead.pop_front();
+        pos[list] = pos[list] + 1;
+        ahead.push_back(mem_word(ahead[$]));
+        want.push_back(ahead[$]);
+      end
+      probe(index, ctx_gen, x);
+      grant(index, mem_word(x), slots);
+      idle(2);
+    end
+    wait_parked(index, 600);
+    idle(20);
+    if (!same_reads(
+            read_log, want
+        ) || cnt[`MPF_CNT_CHASE_OFFWALK] != jumps || live_hops(
+            index, 0
+        ) != 1) begin
+      bad++;
+      foreach (want[k]) if (k < read_log.size() && read_log[k] != want[k]) begin
+        $display("first difference at read %0d: %h, want %h", k, read_log[k], want[k]);
+        break;
+      end
+      $display("random walks %0d: %0d reads (want %0d), CHASE_OFFWALK %0d (want %0d)", run,
+               read_log.size(), want.size(), cnt[`MPF_CNT_CHASE_OFFWALK], jumps);
+    end
+  end
+  check(bad == 0, "random walks: reads follow every jump, one CHASE_OFFWALK per jump");
+endtask
+
 // +CASE=<name> runs one case
 function automatic bit selected(input string name);
   string only;
@@ -1271,5 +1348,9 @@ task automatic run_cases();
   if (selected("stride_change")) begin
     $display("case stride_change");
     case_stride_change();
+  end
+  if (selected("random_walks")) begin
+    $display("case random_walks");
+    case_random_walks();
   end
 endtask
