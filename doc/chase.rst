@@ -302,10 +302,6 @@ or by ``CHASE_TIMEOUT``.
 Late check and events
 ---------------------
 
-Probes and allocations of a producer arrive on the lane of its link bank,
-which is bit 0 of its link index, so each entry compares only with the probe
-lane of its own bank.
-
 Each probe is compared with every run-ahead entry that has not yet taken its
 word (ISSUE, SENDING, FOLLOW, LOCAL or WAIT). A match on producer index,
 generation and VA line makes a ``LATE`` event. A ``DUP`` notice taken by a

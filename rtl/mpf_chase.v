@@ -566,19 +566,34 @@ module mpf_chase (
   // late check
   reg [LANES-1:0] probe_late;
 
-  // A producer's ops are probed on the lane of its link bank (index bit 0), so each entry
-  // compares with that lane only.
+  always @(*) begin : p_probe_late
+    integer i;
+    integer l;
+
+    for (l = 0; l < LANES; l = l + 1) begin
+      probe_late[l] = 1'b0;
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (s_probe_valid[l] & is_pending[i] & ~hop_reg[i] &
+            (index_reg[i] == s_probe_index[l*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W]) &
+            (gen_reg[i] == s_probe_gen[l*`MPF_GEN_W+:`MPF_GEN_W]) &
+            (va_reg[i][`MPF_VA_W-1:LINE_LSB] ==
+             s_probe_line[l*`MPF_VA_LINE_W+:`MPF_VA_LINE_W])) begin
+          probe_late[l] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // walk check: each later op of the producer against the read made for its instance
   reg [LANES*HASH_W-1:0] probe_hash;
   localparam integer PROBE_LINE_W = 48 - LINE_LSB;
   reg [47:0] probe_va;
-  reg [ENTRIES-1:0] probe_hit;
-  reg [ENTRIES-1:0] probe_own;
+  reg [ENTRIES*LANES-1:0] probe_own;
   reg [ENTRIES-1:0] offwalk;
   reg [RING_W-1:0] ahead_slot;
   reg [HASH_W-1:0] ahead_hash;
-  reg bank;
 
-  always @(*) begin : p_probe_hit
+  always @(*) begin : p_offwalk
     integer i;
     integer k;
     integer l;
@@ -588,22 +603,8 @@ module mpf_chase (
         s_probe_line[l*`MPF_VA_LINE_W+:PROBE_LINE_W], s_probe_offset[l*LINE_LSB+:LINE_LSB]
       };
       probe_hash[l*HASH_W+:HASH_W] = va_hash(probe_va);
-      probe_late[l] = 1'b0;
     end
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      bank = index_reg[i][0];
-      probe_hit[i] = s_probe_valid[bank] &
-          (index_reg[i] == s_probe_index[bank*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W]) &
-          (gen_reg[i] == s_probe_gen[bank*`MPF_GEN_W+:`MPF_GEN_W]);
-
-      // late check
-      if (probe_hit[i] & is_pending[i] & ~hop_reg[i] &
-          (va_reg[i][`MPF_VA_W-1:LINE_LSB] ==
-           s_probe_line[bank*`MPF_VA_LINE_W+:`MPF_VA_LINE_W])) begin
-        probe_late[bank] = 1'b1;
-      end
-
-      // walk check against the read made for the instance the op loaded
       ahead_slot = reads_reg[i][RING_W-1:0] - hops_reg[i][RING_W-1:0];
       ahead_hash = {HASH_W{1'b0}};
       for (k = 0; k < RING; k = k + 1) begin
@@ -611,9 +612,16 @@ module mpf_chase (
           ahead_hash = ring_reg[(i*RING+k)*HASH_W+:HASH_W];
         end
       end
-      probe_own[i] = probe_hit[i] & hop_reg[i] & live[i];
-      offwalk[i] = probe_own[i] & (hops_reg[i] != {`MPF_HOP_W{1'b0}}) &
-          (probe_hash[bank*HASH_W+:HASH_W] != ahead_hash);
+      offwalk[i] = 1'b0;
+      for (l = 0; l < LANES; l = l + 1) begin
+        probe_own[i*LANES+l] = s_probe_valid[l] & hop_reg[i] & live[i] &
+            (index_reg[i] == s_probe_index[l*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W]) &
+            (gen_reg[i] == s_probe_gen[l*`MPF_GEN_W+:`MPF_GEN_W]);
+        if (probe_own[i*LANES+l] & (hops_reg[i] != {`MPF_HOP_W{1'b0}}) &
+            (probe_hash[l*HASH_W+:HASH_W] != ahead_hash)) begin
+          offwalk[i] = 1'b1;
+        end
+      end
     end
   end
 
@@ -640,18 +648,24 @@ module mpf_chase (
 
   // hops ahead of the producer, one released by each later op of the producer
   reg [ENTRIES-1:0] hop_sent;
+  reg [1:0] hop_release[0:ENTRIES-1];
   reg [`MPF_HOP_W:0] hops_sum;
   reg [`MPF_HOP_W-1:0] hops_next[0:ENTRIES-1];
 
   always @(*) begin : p_hop_sent
     integer i;
+    integer l;
 
     for (i = 0; i < ENTRIES; i = i + 1) begin
       hop_sent[i] = send_valid_reg & (send_entry_reg == i[IDX_W-1:0]) &
           (hops_reg[i] != {`MPF_HOP_W{1'b1}});
+      hop_release[i] = 2'd0;
+      for (l = 0; l < LANES; l = l + 1) begin
+        hop_release[i] = hop_release[i] + {1'b0, probe_own[i*LANES+l]};
+      end
       hops_sum = {1'b0, hops_reg[i]} + {{`MPF_HOP_W{1'b0}}, hop_sent[i]};
-      hops_next[i] = (hops_sum > {{`MPF_HOP_W{1'b0}}, probe_own[i]}) ?
-          hops_sum[`MPF_HOP_W-1:0] - {{(`MPF_HOP_W - 1) {1'b0}}, probe_own[i]} :
+      hops_next[i] = (hops_sum > {{(`MPF_HOP_W - 1) {1'b0}}, hop_release[i]}) ?
+          hops_sum[`MPF_HOP_W-1:0] - {{(`MPF_HOP_W - 2) {1'b0}}, hop_release[i]} :
           {`MPF_HOP_W{1'b0}};
     end
   end
