@@ -485,3 +485,103 @@ binary (``$BUILD/chase/obj/Vtb_chase``) runs a single case when given
        ``DUP`` notice and a ``CEVT_DUP`` event for their producer, in order
        with the ``CEVT_WORD`` events. ``NULL`` and ``L2_ERR`` notices and
        hop entries give no ``CEVT_DUP``.
+
+Synthesis
+---------
+
+The unit was synthesized alone with ``make synth-unit UNIT=chase`` before
+and after the payload moved into RAM. Before, the stock flow stopped on
+``slot_beta_reg`` (32 x 192 bits, inferred as a memory over the 4,096-bit
+limit), so that run was given ``SYNTH_MEMORY_MAX_BITS=8192``. After, the
+stock flow accepts the unit. Slacks are setup slacks at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 8 14 12 12 14 14
+
+   * - Commit
+     - Cells
+     - Macros
+     - Cell area (um2)
+     - Macro area (um2)
+     - Total (um2)
+     - Worst slack (ps)
+     - Reg-to-reg slack (ps)
+   * - ``7bcdd1b``
+     - 109,623
+     - 0
+     - 14,140.6
+     - 0
+     - 14,140.6
+     - 591
+     - 1,001
+   * - ``4f7a33e``
+     - 100,206
+     - 10
+     - 13,070.2
+     - 824.1
+     - 13,894.3
+     - 442
+     - 856
+
+Commit ``4f7a33e`` already holds the walk history, the lifetime counters and
+the payload RAMs. The worst path starts at the ``s_rnote_owner`` input and ends
+at an entry timer. The register-to-register path runs from an entry
+generation to an entry timer.
+
+The cells were traced in the netlists: flops by register name, and each
+other cell to the registers whose inputs it feeds. Before the change the
+payload took 6,656 flops, 17,233 cells of write selection (1,612 um2) and
+13,511 cells of 32-way read selection (1,125 um2), over a third of the unit.
+The two payload RAMs (ten 32 x 46 register files) replace all of it. After
+the change the largest items are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Item
+     - Flops
+     - Other cells
+     - Other area (um2)
+   * - Walk history, write selection
+     - 4,096
+     - 9,658
+     - 835.0
+   * - VA per entry, write selection (allocation lanes and next hop)
+     - 2,048
+     - 10,082
+     - 1,031.8
+   * - Word per entry, write selection
+     - 2,048
+     - 4,731
+     - 404.8
+   * - Word selection, size and sign (engine input)
+     -
+     - 5,169
+     - 438.2
+   * - Late check (line compare on every entry, both lanes)
+     -
+     - 5,503
+     - 747.6
+   * - Walk check and end counts
+     -
+     - 6,129
+     - 727.6
+   * - Coalescing compare and read issue
+     -
+     - 6,281
+     - 690.9
+   * - Local read VA selection
+     -
+     - 3,372
+     - 306.1
+
+The word per entry is the next candidate: at 2,048 bits it stays in flops
+behind ``mpf_ram_1r1w``, whose macro threshold is the flow's 4,096 bits, and
+two 32 x 46 register files would replace about 1,500 um2. Selecting one
+probe lane per entry by its bank bit instead of comparing both lanes was
+tried and measured larger (102,985 cells, 13,146.8 um2 of cells), so it was
+not kept. ``mpf_chase_engine`` alone has 9,379 cells (1,190.6 um2) and
+``mpf_chase_event`` 2,099 cells (275.2 um2), from ``make synth-unit
+UNIT=chase_engine`` and ``UNIT=chase_event`` at ``4f7a33e``.
