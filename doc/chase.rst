@@ -490,10 +490,13 @@ Synthesis
 ---------
 
 The unit was synthesized alone with ``make synth-unit UNIT=chase`` before
-and after the payload moved into RAM. Before, the stock flow stopped on
-``slot_beta_reg`` (32 x 192 bits, inferred as a memory over the 4,096-bit
-limit), so that run was given ``SYNTH_MEMORY_MAX_BITS=8192``. After, the
-stock flow accepts the unit. Slacks are setup slacks at the slow corner.
+and after the payload moved into RAM. The run of ``7bcdd1b`` was given
+``SYNTH_MEMORY_MAX_BITS=8192``, as earlier runs of the unit were, but its
+memory check shows that the largest array inferred as a memory has 2,048 bits
+(``slot_beta_reg`` is a flat vector there), so the stock limit accepts it too.
+The run of ``4f7a33e`` used the stock flow, and its largest inferred memory
+also has 2,048 bits (the word and VA arrays, which are mapped to flops). Slacks
+are setup slacks at the slow corner.
 
 .. list-table::
    :header-rows: 1
