@@ -487,16 +487,15 @@ Run-ahead reads at the new stride or base start with the first op that is
 stride-confident again. While the producer stays in the stride training
 cache, that op comes at most four ops after the change: the worst case is a
 base change at ``Q = 2``, which takes two mismatches and two matches before
-``Q`` is 2 again. Entries
-allocated before the change still make their one read each and end within
-the entry lifetime below.
+``Q`` is 2 again. Entries allocated before the change still make their one
+read each and end within the entry lifetime below.
 
 A producer whose slot names its own hash is a *self-link*. An op of a
 self-link producer that is not stride-confident, with ``CTRL.HOP_EN`` set,
-sends a hop allocation whose address is its self-link candidate. A hop
-allocation starts a hop chase unless a live hop chase already holds the
-producer's link index and context generation, in which case it is taken as a
-grant and does nothing. The chase reads the candidate, then on each word sends
+sends a hop allocation whose address is its self-link candidate, of kind
+GRANT when the link table sees a chase active for the producer. Either kind
+starts a hop chase unless a live hop chase already holds the producer's link
+index and context generation, in which case it does nothing. The chase reads the candidate, then on each word sends
 the next hop's read first and the other slots' candidates after it, except
 those in the next read's line. A chase runs at most ``LIMITS.HOP_LIMIT`` hops
 ahead of the retiring producer (a limit above 8 acts as 8) and then parks with
@@ -513,10 +512,10 @@ the chase's address for that instance. The value of ``hops`` is taken before
 the op releases its hop. When the hashes differ the chase is off the walk. It
 ends (``CHASE_OFFWALK``) and stops holding the producer from the next cycle,
 so the op's own hop allocation or grant, which follows its probe by one
-cycle, starts a new chase from the op's value. An op with ``hops`` at 0 is not compared. A chase that has fallen
-behind its producer is therefore compared against a read made for an instance
-the producer has already passed, so it is restarted from the producer's
-position in the same way.
+cycle, starts a new chase from the op's value. An op with ``hops`` at 0 is
+not compared. A chase that has fallen behind its producer is therefore
+compared against a read made for an instance the producer has already passed,
+so it is restarted from the producer's position in the same way.
 
 A hop chase ends, with its last word's candidates still sent, in these cases:
 
@@ -538,8 +537,8 @@ A value read that is dropped, answered with an error, or found in the filter
 ends its chain. This ends a null-terminated list at the null page and stops a
 cyclic list at the filter. A chase entry whose read has no answer within
 ``CHASE_TIMEOUT`` cycles, or that stays parked that long, is freed
-(``DROP_TIMEOUT``), and a late answer to it is discarded. Each chase that ends
-is counted under exactly one of these reasons.
+(``DROP_TIMEOUT``), and a late answer to it is discarded. A chase that ends
+for one of the reasons above is counted under that reason only.
 
 Request path
 ------------
