@@ -134,11 +134,14 @@ Entry states
      - BUSY when picked.
    * - BUSY
      - In the engine.
-     - FREE (run-ahead, or no self slot), ISSUE (hop below the limit) or
-       PARK (hop at the limit).
+     - FREE (run-ahead, no self slot, cycle, read limit or ending), ISSUE
+       (hop below the limit) or PARK (hop at the limit).
    * - PARK
      - Holds the next hop's VA unrequested. Timed.
-     - ISSUE once the hop count is below ``ctrl_hop_limit``.
+     - ISSUE once the hop count is below the hop limit.
+
+Any state other than FREE, SENDING and BUSY leaves to FREE in the cycle after
+the entry is ended by a probe or by its age (see `Walk check`_).
 
 Timeouts
 --------
@@ -247,7 +250,7 @@ count is below the hop limit, and to PARK with the next VA otherwise. The
 hop limit is ``ctrl_hop_limit``, and a value above ``MPF_HOP_MAX`` (8) acts as
 8, so the hops ahead of the producer always fit the walk history. A
 parked entry goes back to ISSUE in the cycle after its hop count falls below
-the limit, so the chase stays ``ctrl_hop_limit`` hops ahead of the producer.
+the limit, so the chase stays at most the hop limit ahead of the producer.
 A lower limit written while the chase is further ahead parks it until the
 producer has caught up. A notice
 (non-canonical, null page, duplicate line in the filter, fault, L2 error)
