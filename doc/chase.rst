@@ -496,7 +496,8 @@ The unit was synthesized alone with ``make synth-unit UNIT=chase`` before
 and after the payload moved into RAM. The run of ``7bcdd1b`` was given
 ``SYNTH_MEMORY_MAX_BITS=8192``, as earlier runs of the unit were, but its
 memory check shows that the largest array inferred as a memory has 2,048 bits
-(``slot_beta_reg`` is a flat vector there), so the stock limit accepts it too.
+(``slot_beta_reg`` is a flat vector there). A second run with the stock limit
+gave the same figures.
 The run of ``4f7a33e`` used the stock flow, and its largest inferred memory
 also has 2,048 bits (the word and VA arrays, which are mapped to flops). Slacks
 are setup slacks at the slow corner.
