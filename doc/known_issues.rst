@@ -127,8 +127,8 @@ Verification
    * - ``test-top-withdraw`` fails
      - The test expects one op with the L2 held to leave exactly one value
        read in the output queue. When that op finds the hop chase off its
-       walk (here a chase that fell behind its producer), the ended entry's
-       read and the first read of the restarted chase can both be queued, and
+       walk, the ended entry's read and the first read of the restarted
+       chase can both be queued, and
        ``DROP_WITHDRAW`` (or ``DROP_TLB_STALE``) counts 2. The expectation
        predates the walk check.
    * - Unit references written beside the RTL
