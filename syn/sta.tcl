@@ -12,6 +12,11 @@ read_sdc $::env(SYN_SDC)
 # It is timed from placement on, once repair_design has built the tree.
 set_false_path -from [get_ports -quiet rst_n]
 
+# a hierarchical netlist names instances with '/', a flat one with '.'
+proc flat_name {name} {
+  return [string map {/ .} $name]
+}
+
 proc unit_of {name} {
   if {[regexp {^(u_[A-Za-z0-9_]+)[./]} $name match unit]} {
     return $unit
@@ -20,7 +25,7 @@ proc unit_of {name} {
 }
 
 proc pin_name {pin} {
-  set name [get_full_name $pin]
+  set name [flat_name [get_full_name $pin]]
   regsub -all {\$_[A-Z0-9_]+_} $name {} name
   return $name
 }
@@ -45,8 +50,13 @@ set cell_area 0.0
 set macro_area 0.0
 set launch_pins [all_registers -clock_pins]
 set capture_pins [all_registers -data_pins]
-foreach inst [get_cells *] {
+set leaf_cells {}
+foreach inst [get_cells -hierarchical *] {
+  if {[get_property $inst is_hierarchical]} {
+    continue
+  }
   set lib_cell [get_lib_cells -of_objects $inst]
+  lappend leaf_cells $inst
   set area [get_property $lib_cell area]
   if {[string match fakeregfile_* [get_name $lib_cell]]} {
     incr macros
@@ -104,11 +114,12 @@ dict for {unit paths} $rows {
 source [file join [file dirname [info script]] paths.tcl]
 puts ""
 puts "named paths, slow corner"
-foreach {label start_pattern end_pattern} $named_paths {
+set missing 0
+foreach {label module start_pattern end_pattern} $named_paths {
   set starts {}
   set ends {}
-  foreach inst [get_cells *] {
-    set name [get_full_name $inst]
+  foreach inst $leaf_cells {
+    set name [flat_name [get_full_name $inst]]
     if {[regexp $start_pattern $name]} {
       lappend starts $inst
     }
@@ -117,6 +128,11 @@ foreach {label start_pattern end_pattern} $named_paths {
     }
   }
   if {[llength $starts] == 0 || [llength $ends] == 0} {
+    # a unit run holds only its own named paths
+    if {$::env(SYN_TOP) eq "mpf_top" || $::env(SYN_TOP) eq $module} {
+      puts [format "  %-32s not found in the netlist" $label]
+      incr missing
+    }
     continue
   }
   set worst [worst_path $starts $ends]
@@ -125,4 +141,9 @@ foreach {label start_pattern end_pattern} $named_paths {
   } else {
     puts [format "  %-32s %6.0f ps  %s -> %s" $label {*}$worst]
   }
+}
+
+if {$missing > 0} {
+  puts "named paths: $missing not found"
+  exit 1
 }
