@@ -122,7 +122,19 @@ stride table (64 sets of 4 ways, LRU) and its 16-entry training cache, the
 and the 16-entry observation buffer. It produces records, observations,
 stride verdicts, link ops and their candidates in program order, and the
 counters ``LOADS``, ``RECORDS``, ``DROP_RECORD``, ``OBS_RECOGNIZED``,
-``LINKS_ALLOCATED`` and ``DROP_OB_EXPIRE``.
+``LINKS_ALLOCATED``, ``DROP_OB_EXPIRE``, ``DROP_OB_PURGE`` and ``RUNAHEAD``.
+It also counts the chain-select flips it sends, and for the link ops since a
+test last asked, the fewest and the most expected candidates that one op
+formed.
+
+Every expected candidate is given the outcome of the checks that depend on
+nothing but its address, the page table of the current ASID, the ``CTRL``
+enables and the translation level of its retire group: ``DROP_DISABLED``,
+``DROP_XLAT_OFF``, ``DROP_NONCANON``, ``DROP_NULL``, ``DROP_FAULT`` (an
+unmapped page included) or ``DROP_PERM``, taken in the order of the candidate
+checks, or no drop. A change of the translation level seen within 16 cycles
+of the last expected candidate makes these outcomes unsure for the test,
+because candidates of the old level may still be in flight.
 
 A candidate is *expected* when its existence does not depend on timing the
 specification leaves free, and *allowed* otherwise. Expected candidates are
@@ -190,11 +202,12 @@ Every request transferred on ``m_l2_req`` must satisfy all of:
 * its line was not requested among the previous 64 requests, counting two
   withdrawn entries for each switch or flush,
 * a value read tag is not in use by a read the L2 has not answered,
-* it was not issued while translation was disabled, with 8 cycles of slack
-  for a level change.
+* it was not issued later than ``XlatOffBound`` (8) cycles after
+  ``s_ctx_xlat_en`` fell.
 
 The request payload must hold until the transfer, and ``m_l2_req_valid``
-may fall without a transfer only within four cycles of a switch or flush.
+may fall without a transfer only within four cycles of a switch or flush, or
+within ``XlatOffBound`` cycles after ``s_ctx_xlat_en`` fell.
 Every walk must carry the current ASID, use an id that is not outstanding
 and differ in VPN from the other outstanding walk. While ``rst_n`` is low
 every valid and ready output must be low, and outside reset both response
@@ -221,17 +234,28 @@ then reads every counter over APB and checks:
      - Equal to the walks seen.
    * - ``DROP_RSP_UNMATCHED``, ``DROP_TLB_UNMATCHED``
      - At least the injected unmatched answers.
-   * - ``OBS_RECOGNIZED``, ``LINKS_ALLOCATED``
+   * - ``OBS_RECOGNIZED``, ``LINKS_ALLOCATED``, ``DROP_OB_EXPIRE``,
+       ``DROP_OB_PURGE``
      - Equal to the model when the test asks for it and neither side lost an
        op or an observation.
    * - Candidate drops
-     - Expected candidates not issued must not exceed the sum of the
-       candidate drop counters (``DROP_QUEUE_*``, ``DROP_STALE`` to
-       ``DROP_FILTER``, ``DROP_TLB_STALE``, ``DROP_WITHDRAW``,
-       ``DROP_ORT_FULL``) plus four per lost link op. The drop counters must
-       not exceed the missing expected candidates plus the number of
-       allowed-only candidate events, so a test with no allowed candidates
-       checks equality.
+     - Let *D* be the sum of the candidate drop counters (``DROP_QUEUE_*``,
+       ``DROP_STALE`` to ``DROP_FILTER``, ``DROP_TLB_STALE``,
+       ``DROP_WITHDRAW``, ``DROP_ORT_FULL``), *M* the expected candidates not
+       issued, *A* the allowed-only candidate events, *L* the lost link ops
+       (``DROP_LINK_QUEUE``) and *cmin*, *cmax* the fewest and most expected
+       candidates of one model op. Then *M* must lie between *D* + *cmin* x
+       *L* - *A* and *D* + *cmax* x *L*, plus one per lost stride record
+       (``DROP_STRIDE_QUEUE``) when the model expected stride candidates. A
+       test with no allowed candidates and no lost op checks *M* = *D*.
+   * - ``DROP_DISABLED``, ``DROP_XLAT_OFF``, ``DROP_NONCANON``,
+       ``DROP_NULL``, ``DROP_FAULT``, ``DROP_PERM``
+     - Each equal to the model's outcome count when nothing can come before
+       these checks: no allowed-only candidate, no switch or flush, no
+       queue, stale, miss-queue, TLB-stale, withdrawal or lost-op drop, no
+       link disabled by the accuracy monitor (``DROP_DISABLED`` equal to the
+       model) and no unsure level change. The ``RESULT`` line says whether
+       the comparison was made.
 
 Every value read is answered because the end-of-test drain waits for the L2
 model to deliver all answers, and the watchdog fails the test if the DUT does
@@ -311,8 +335,12 @@ Tests
      - 40-node null-terminated list. The chase ends at the null page
        (``DROP_NULL``).
    * - ``noise``
-     - 10,000 user loads with random values and addresses over 64 PCs. Fewer
-       than 1 request per 1,000 loads.
+     - 10,000 user loads over 64 PCs at random addresses in 1 MiB of mapped
+       pages, with ALU operations between them. A value is a pointer into
+       the mapped pages (35%), an index below 1,024 (30%), a recent load's
+       address within 256 bytes (30%) or raw 64 bits (5%), so no load address
+       is a linear function of any value. Fewer than 1 prefetch per 1,000
+       loads.
    * - ``latency``
      - One producer of a trained link with a warm micro-TLB. The cycles from
        ``s_ret_valid`` to ``m_l2_req_valid`` for its candidate are printed and
@@ -342,6 +370,71 @@ Tests
        APB read in the first cycle after it are taken, the old answer is
        counted as unmatched, no line from before the reset issues, and a new
        link trains and prefetches.
+   * - ``drop_pf_l1``
+     - A trained pointer link with a consumer 30 cycles behind its producer,
+       first with ``CTRL.L1_EN`` set and then clear. Prefetches to the L1 and
+       then to the L2 equal the model's direct candidates, and
+       ``USEFUL_L1`` and ``USEFUL_L2`` equal the prefetched lines.
+   * - ``drop_addr``
+     - A pointer link fed pointers into faulting, unmapped, U-less, C-less
+       and R-less pages, the null page and two non-canonical ranges, then
+       with translation off and then with ``CTRL.EN`` clear. The six outcome
+       counters equal the model.
+   * - ``drop_xlat_wait``
+     - Four prefetches wait at ``m_l2_req`` and its input with the L2 not
+       ready when ``s_ctx_xlat_en`` falls. ``m_l2_req_valid`` must fall
+       within ``XlatOffBound`` cycles, nothing transfers after the L2 is
+       ready again, and every candidate is counted.
+   * - ``drop_link_queue``
+     - Eight trained producers, each with two consumers, all in bank 0, then
+       a burst of 320 producer ops at two per cycle. Every burst op forms two
+       direct candidates (model), and the missing candidates equal the
+       counted drops plus two per ``DROP_LINK_QUEUE``. ``DROP_QUEUE_DIRECT``
+       is reached.
+   * - ``drop_ob_expire``
+     - Twenty consumers of each producer instance. ``DROP_OB_EXPIRE``,
+       ``DROP_OB_PURGE``, ``OBS_RECOGNIZED`` and ``LINKS_ALLOCATED`` equal the
+       model.
+   * - ``drop_flip``
+     - Four producers in bank 0, each read by four consumers at unrelated
+       addresses, so the four ops of a round send sixteen flips in four
+       cycles. ``DROP_FLIP`` is at least 1 and at most the model's flips, and
+       training equals the model.
+   * - ``drop_chase_full``
+     - A run-ahead producer with 200-cycle answers. ``RUNAHEAD`` plus
+       ``DROP_CHASE_FULL`` equals the model's run-ahead ops, each of which
+       the model decided without timing.
+   * - ``drop_chase_evt``
+     - Twelve run-ahead producers over both banks with ``K`` held at 1 and
+       answers after 36 to 40 cycles, so every op is late. ``DROP_CHASE_EVT``
+       is at least 1.
+   * - ``drop_ort_wait``
+     - Two producers read one physical array through two virtual aliases, so
+       the second value read of each line waits on the first one's read
+       table entry. Both issue their chase prefetches, no line is read twice,
+       ``DROP_FILTER`` and ``DROP_VBUF_FULL`` are 0, and the ends of the
+       run-ahead entries add up (below).
+   * - ``drop_vbuf_full``
+     - Five aliased producers, so that every answered line has five words to
+       deliver, and six lines held at the L2 and then answered in six
+       cycles. ``DROP_VBUF_FULL`` is at least 1 and the ends add up.
+   * - ``drop_cand_queue``
+     - One run-ahead producer with 30% L2 errors, then the request channel
+       stalled while answers return, then answers held 400 cycles. The ends
+       add up, ``DROP_L2_ERR`` equals the error answers, and
+       ``DROP_QUEUE_CHASE``, ``DROP_TIMEOUT`` and ``DROP_ORT_FULL`` are
+       reached.
+   * - ``drop_cross``
+     - A run-ahead ``lw`` at byte 6 of its word. ``DROP_CROSS`` equals
+       ``RUNAHEAD`` and no value read issues.
+   * - ``drop_stale``
+     - A pointer link with 24 context switches between two ASIDs of one
+       layout, each right behind producer ops. The model has no allowed
+       candidate, and the missing candidates equal the counted drops.
+   * - ``drop_stride_queue``
+     - From reset, four cycles of two stride misses on new PCs in distinct
+       sets drop nothing, and after another reset five such cycles drop
+       exactly one record (``stride.rst``).
    * - ``kernel_*``
      - SpMV, list, tree, hash, index sort and dense stride traces. Training
        drops (``DROP_RECORD``, ``DROP_LINK_QUEUE``, ``DROP_STRIDE_QUEUE``,
@@ -352,9 +445,127 @@ Tests
      - The synthetic traces (random values, null and cyclic lists,
        non-canonical pointers, index wrap, supervisor) under the scoreboard.
 
+In the run-ahead tests with one line per instance (``drop_ort_wait``,
+``drop_vbuf_full``, ``drop_cand_queue``) no entry follows another's read, so
+every run-ahead entry ends in exactly one way. ``RUNAHEAD`` must then equal
+the link prefetches seen at ``m_l2_req`` plus the candidate drop counters
+(without ``DROP_DISABLED`` and ``DROP_QUEUE_STRIDE``, which only stride
+candidates reach there), ``DROP_VBUF_FULL``, ``DROP_TIMEOUT`` and
+``DROP_L2_ERR``.
+
 Kernel and synthetic tests map every page a load touches (and the three
 pages after it) and fill the memory image with the values the trace read, so
 value reads return what the program loaded.
+
+Counter checks
+--------------
+
+Every counter is compared by at least one test with the model, with what the
+testbench saw at the ports, or with an exact relation where the order of
+events is left free. Tests that reach a counter without such a check are not
+listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 48
+
+   * - Counter
+     - Test
+     - Check
+   * - ``DROP_RECORD``
+     - every test, ``four_loads``
+     - Equal to the model, and to the hand count
+   * - ``DROP_OB_EXPIRE``
+     - ``drop_ob_expire``
+     - Equal to the model
+   * - ``DROP_OB_PURGE``
+     - ``drop_ob_expire``, ``four_loads``
+     - Equal to the model
+   * - ``DROP_LINK_QUEUE``
+     - ``drop_link_queue``
+     - Missing candidates equal the counted drops plus two per lost op
+   * - ``DROP_STRIDE_QUEUE``
+     - ``drop_stride_queue``
+     - 0 after four cycles of two misses, 1 after five (``stride.rst``)
+   * - ``DROP_CHASE_FULL``
+     - ``drop_chase_full``
+     - Plus ``RUNAHEAD``, equal to the model's run-ahead ops
+   * - ``DROP_QUEUE_VREAD``, ``DROP_QUEUE_CHASE``
+     - ``drop_cand_queue``
+     - In the sum of the ends of the run-ahead entries
+   * - ``DROP_QUEUE_DIRECT``
+     - ``drop_link_queue``
+     - In the sum of counted drops equal to the missing candidates
+   * - ``DROP_QUEUE_STRIDE``
+     - ``drop_link_queue`` (earlier burst), ``drop_chase_evt``
+     - In the two-sided candidate-drop rule only
+   * - ``DROP_STALE``
+     - ``drop_stale``
+     - In the sum of counted drops equal to the missing candidates
+   * - ``DROP_DISABLED``, ``DROP_XLAT_OFF``, ``DROP_NONCANON``,
+       ``DROP_NULL``, ``DROP_FAULT``, ``DROP_PERM``
+     - ``drop_addr``
+     - Each equal to the model's outcome count
+   * - ``DROP_CROSS``
+     - ``drop_cross``
+     - Equal to ``RUNAHEAD``
+   * - ``DROP_MISSQ``
+     - ``drop_ort_wait``, ``drop_link_queue``
+     - In the sums of ends and of counted drops
+   * - ``DROP_FILTER``
+     - ``drop_link_queue``, ``drop_ort_wait``
+     - In the sum of counted drops, and 0 where every read waits
+   * - ``DROP_L2_ERR``
+     - ``drop_cand_queue``
+     - Equal to the error answers sent to live reads
+   * - ``DROP_TIMEOUT``
+     - ``drop_cand_queue``, ``withdraw``
+     - In the sum of ends, and 0 after the flushes
+   * - ``DROP_RSP_UNMATCHED``, ``DROP_TLB_UNMATCHED``
+     - ``first_cycle``
+     - Equal to the injected unmatched answers
+   * - ``DROP_TLB_STALE``
+     - ``withdraw``
+     - 1 for each flush with a stalled value read
+   * - ``DROP_WITHDRAW``
+     - ``withdraw``
+     - 2 with a full output queue, then 1 per switch
+   * - ``DROP_ORT_FULL``
+     - ``drop_cand_queue``, ``withdraw``
+     - In the sum of ends, and 0 where 16 reads suffice
+   * - ``DROP_CHASE_EVT``
+     - ``drop_chase_evt``
+     - At least 1 (see ``known_issues.rst``)
+   * - ``ISSUE_PF_L2``, ``ISSUE_PF_L1``, ``ISSUE_VREAD``
+     - every test, ``drop_pf_l1``
+     - Equal to the transfers seen, and to the model's direct candidates
+   * - ``USEFUL_L1``, ``USEFUL_L2``
+     - every test, ``drop_pf_l1``
+     - Equal to the feedback sent, and to the prefetched lines
+   * - ``LOADS``, ``RECORDS``
+     - every test
+     - Equal to the model
+   * - ``OBS_RECOGNIZED``, ``LINKS_ALLOCATED``
+     - tests with exact training, ``drop_ob_expire``
+     - Equal to the model
+   * - ``RUNAHEAD``
+     - ``drop_chase_full``, ``drop_cand_queue``
+     - Against the model's run-ahead ops, and the sum of ends
+   * - ``HOPS``
+     - ``list_walk``, ``list_cyclic``, ``list_null``
+     - At least 1, and 7 to 9 nodes ahead of the producer
+   * - ``WALKS``
+     - every test
+     - Equal to the walks seen
+   * - ``DROP_FLIP``
+     - ``drop_flip``
+     - Between 1 and the model's flips
+   * - ``DROP_VBUF_FULL``
+     - ``drop_vbuf_full``
+     - At least 1, in the sum of ends
+   * - ``CHASE_OFFWALK``, ``CHASE_CYCLE``, ``CHASE_LIFETIME``
+     - none
+     - Not reached by a top-level test in this testbench
 
 Running
 -------

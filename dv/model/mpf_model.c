@@ -11,6 +11,10 @@
 
 enum { SRC_VREAD, SRC_CHASE, SRC_DIRECT, SRC_STRIDE, NUM_SRC };
 
+// check outcome of an expected candidate that depends on its address, page and enables only
+enum { FATE_ISSUE, FATE_DISABLED, FATE_XLAT_OFF, FATE_NONCANON, FATE_NULL, FATE_FAULT, FATE_PERM, NUM_FATE };
+#define XLAT_SETTLE_CYCLES 16
+
 typedef struct {
   int valid;
   uint16_t hash;
@@ -128,6 +132,17 @@ static struct {
   uint64_t allowed_total;
   uint64_t allowed_matched;
   uint64_t optional;
+  uint64_t fate[NUM_FATE];
+  uint64_t last_expect_cycle;
+  int xlat_unsure;
+  int fate_seen;
+  int xlat_changed;
+  uint64_t op_count;
+  uint64_t op_cand_min;
+  uint64_t op_cand_max;
+  uint64_t op_cand;
+  int op_active;
+  uint64_t flips;
   int debug;
 } m;
 
@@ -169,6 +184,31 @@ static void expect_cand(int src, int type, uint64_t va, int pf_id) {
   }
   m.bucket[*slot - 1].left++;
   m.expected_total[src]++;
+}
+
+// Classifies an expected candidate by the checks that depend on nothing but its address, the
+// page table, the enables and the translation level, in the order of the candidate checks.
+static int cand_fate(int src, i128 target) {
+  int source_en = src == SRC_STRIDE ? (m.ctrl >> 1) & 1 : src == SRC_DIRECT ? (m.ctrl >> 2) & 1 : 1;
+  uint64_t va = (uint64_t)target;
+  uint64_t top = va >> 47;
+  uint64_t pa;
+  int flags;
+  if (!(m.ctrl & 1) || !source_en) return FATE_DISABLED;
+  if (!m.xlat_en) return FATE_XLAT_OFF;
+  if (!fits64(target) || (top != 0 && top != 0x1ffff)) return FATE_NONCANON;
+  if (((va >> 12) & ((1ull << 36) - 1)) == 0) return FATE_NULL;
+  if (!env_translate(m.asid, va, &pa, &flags) || (flags & PAGE_FAULT)) return FATE_FAULT;
+  if ((flags & (PAGE_R | PAGE_U | PAGE_C)) != (PAGE_R | PAGE_U | PAGE_C)) return FATE_PERM;
+  return FATE_ISSUE;
+}
+
+static void expect_checked(int src, int type, i128 target, int pf_id) {
+  m.fate[cand_fate(src, target)]++;
+  m.last_expect_cycle = m.cycle;
+  m.fate_seen = 1;
+  if (m.op_active) m.op_cand++;
+  expect_cand(src, type, (uint64_t)target, pf_id);
 }
 
 static void allow_cand(int type, uint64_t va, int pf_id) {
@@ -283,8 +323,12 @@ static void stride_candidate(verdict_t *v, const record_t *r, stride_entry_t *e,
   uint64_t line = (uint64_t)target >> 6;
   int fresh = !(e->has_line && e->line_epoch == m.epoch && e->line == line);
   int known = e->has_line && e->line_epoch == m.epoch;
-  if (fresh && expected && known && m.strict_stride) expect_cand(SRC_STRIDE, REQ_PF_L2, (uint64_t)target, pf_id);
-  else m.optional++;
+  // a known, repeated line certainly makes no candidate, so it is not optional either
+  if (expected && known && m.strict_stride) {
+    if (fresh) expect_checked(SRC_STRIDE, REQ_PF_L2, target, pf_id);
+  } else {
+    m.optional++;
+  }
   e->has_line = 1;
   e->line_epoch = m.epoch;
   e->line = line;
@@ -407,7 +451,10 @@ static void apply_obs(link_entry_t *e, const obs_t *o, int index) {
   s->valid = 1;
   s->consumer = o->consumer;
   if (recognized) m.counter[CNT_OBS_RECOGNIZED]++;
-  if (!fresh && !s->q[0] && !s->q[1] && !s->q[2] && !s->q[3]) m.csel[o->consumer & 0xff] ^= 1;
+  if (!fresh && !s->q[0] && !s->q[1] && !s->q[2] && !s->q[3]) {
+    m.csel[o->consumer & 0xff] ^= 1;
+    m.flips++;
+  }
 }
 
 static void allow_hop_chain(int index, const link_entry_t *e, const int *pred, int self, uint64_t start, int funct3) {
@@ -451,6 +498,26 @@ static void allow_runahead(int index, const link_entry_t *e, const int *pred, co
   }
 }
 
+// expected candidates per link op, over the ops since the last window start
+static void op_begin(void) {
+  m.op_cand = 0;
+  m.op_count++;
+  m.op_active = 1;
+}
+
+static void op_end(void) {
+  if (!m.op_active) return;
+  m.op_active = 0;
+  if (m.op_count == 1 || m.op_cand < m.op_cand_min) m.op_cand_min = m.op_cand;
+  if (m.op_cand > m.op_cand_max) m.op_cand_max = m.op_cand;
+}
+
+void mpf_model_op_window(void) {
+  m.op_count = 0;
+  m.op_cand_min = 0;
+  m.op_cand_max = 0;
+}
+
 static void link_op(const record_t *r, const verdict_t *v) {
   int index = r->hash & 511;
   uint16_t tag = r->hash >> 9;
@@ -460,6 +527,7 @@ static void link_op(const record_t *r, const verdict_t *v) {
   for (int i = 0; i < m.ob_count && !pending; i++)
     if (m.ob[i].hash == r->hash) pending = 1;
   if (!e->valid && !pending) return;
+  op_begin();
 
   if (!e->valid || e->tag != tag) {
     if (!pending) return;
@@ -571,7 +639,8 @@ static void link_op(const record_t *r, const verdict_t *v) {
              applied[i].stamp);
   }
 
-  // direct candidates, one per line
+  // direct candidates, one per line, none while CTRL.DIRECT_EN is clear
+  int direct_en = (m.ctrl >> 2) & 1;
   uint64_t self_line = 0;
   if (self >= 0) {
     const slot_t *s = &e->slot[self];
@@ -580,7 +649,7 @@ static void link_op(const record_t *r, const verdict_t *v) {
   uint64_t lines[4];
   int line_count = 0;
   for (int k = 0; k < 4; k++) {
-    if (!pred[k]) continue;
+    if (!pred[k] || !direct_en) continue;
     const slot_t *s = &e->slot[k];
     i128 target = (i128)alpha_of[best_alpha(s)] * (int64_t)r->value + s->beta[best_alpha(s)];
     uint64_t line = (uint64_t)target >> 6;
@@ -594,10 +663,10 @@ static void link_op(const record_t *r, const verdict_t *v) {
     int hop_line = m.hop_seen[index] == m.epoch + 1 && self >= 0 && line == self_line;
     if (runahead || hop_line || !fits64(target)) {
       if (fits64(target)) allow_cand(type, (uint64_t)target, pf_id);
-      else expect_cand(SRC_DIRECT, type, (uint64_t)target, pf_id);
+      else expect_checked(SRC_DIRECT, type, target, pf_id);
       if (fits64(target)) m.optional++;
     } else {
-      expect_cand(SRC_DIRECT, type, (uint64_t)target, pf_id);
+      expect_checked(SRC_DIRECT, type, target, pf_id);
     }
   }
 
@@ -634,6 +703,7 @@ void mpf_model_config(int ctrl, int d, int strict_stride) {
 }
 
 void mpf_model_context(int asid, int xlat_en) {
+  if (xlat_en != m.xlat_en) m.xlat_changed = 1;
   m.asid = asid;
   m.xlat_en = xlat_en;
 }
@@ -642,6 +712,10 @@ int mpf_model_epoch(void) { return m.epoch; }
 
 void mpf_model_group(int64_t cycle, int ctx_switch) {
   m.cycle = (uint64_t)cycle;
+  // A translation level change may meet candidates still in flight. The change is seen with
+  // the first group after it, so a test leaves its idle cycles before the change.
+  if (m.xlat_changed && m.fate_seen && m.cycle <= m.last_expect_cycle + XLAT_SETTLE_CYCLES) m.xlat_unsure = 1;
+  m.xlat_changed = 0;
   if (ctx_switch) {
     m.epoch++;
     m.last_switch = m.cycle;
@@ -736,7 +810,10 @@ void mpf_model_group_end(void) {
   for (int i = 0; i < m.rec_count; i++) {
     if (m.rec[i].obs.valid && m.rec[i].obs.hash != m.rec[i].hash) ob_insert(&m.rec[i].obs);
     verdict_t v = stride_step(&m.rec[i]);
-    if (m.rec[i].is_int) link_op(&m.rec[i], &v);
+    if (m.rec[i].is_int) {
+      link_op(&m.rec[i], &v);
+      op_end();
+    }
   }
 }
 
@@ -757,11 +834,18 @@ enum {
   STAT_L_SET,
   STAT_UNL_CONSUMERS,
   STAT_OPTIONAL,
+  STAT_FATE = 16,
+  STAT_XLAT_UNSURE = STAT_FATE + NUM_FATE,
+  STAT_OP_COUNT,
+  STAT_OP_CAND_MIN,
+  STAT_OP_CAND_MAX,
+  STAT_FLIPS,
 };
 
 int64_t mpf_model_stat(int which) {
   if (which >= STAT_EXPECTED && which < STAT_EXPECTED + NUM_SRC) return (int64_t)m.expected_total[which];
   if (which >= STAT_MATCHED && which < STAT_MATCHED + NUM_SRC) return (int64_t)m.expected_matched[which - STAT_MATCHED];
+  if (which >= STAT_FATE && which < STAT_FATE + NUM_FATE) return (int64_t)m.fate[which - STAT_FATE];
   switch (which) {
     case STAT_ALLOWED:
       return (int64_t)m.allowed_total;
@@ -777,6 +861,16 @@ int64_t mpf_model_stat(int which) {
       return (int64_t)unl_consumers();
     case STAT_OPTIONAL:
       return (int64_t)m.optional;
+    case STAT_XLAT_UNSURE:
+      return m.xlat_unsure;
+    case STAT_OP_COUNT:
+      return (int64_t)m.op_count;
+    case STAT_OP_CAND_MIN:
+      return (int64_t)m.op_cand_min;
+    case STAT_OP_CAND_MAX:
+      return (int64_t)m.op_cand_max;
+    case STAT_FLIPS:
+      return (int64_t)m.flips;
     default:
       return 0;
   }

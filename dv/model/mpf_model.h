@@ -100,6 +100,7 @@ int mpf_model_match(int min_epoch, int type, int64_t va_line, int pf_id);
 int64_t mpf_model_counter(int index);
 int64_t mpf_model_stat(int which);
 void mpf_model_dump_missing(int limit);
+void mpf_model_op_window(void);
 
 #ifdef __cplusplus
 }

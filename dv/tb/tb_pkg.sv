@@ -64,6 +64,7 @@ package tb_pkg;
   import "DPI-C" function longint mpf_model_counter(input int index);
   import "DPI-C" function longint mpf_model_stat(input int which);
   import "DPI-C" function void mpf_model_dump_missing(input int limit);
+  import "DPI-C" function void mpf_model_op_window();
 
   localparam int PageR = 1;
   localparam int PageX = 2;
@@ -86,6 +87,21 @@ package tb_pkg;
   localparam int StatLSet = 12;
   localparam int StatUnlConsumers = 13;
   localparam int StatOptional = 14;
+  localparam int StatFate = 16;
+  localparam int StatXlatUnsure = 23;
+  localparam int StatOpCount = 24;
+  localparam int StatOpCandMin = 25;
+  localparam int StatOpCandMax = 26;
+  localparam int StatFlips = 27;
+
+  // address-determined check outcomes of expected candidates, as counted by the model
+  localparam int FateIssue = 0;
+  localparam int FateDisabled = 1;
+  localparam int FateXlatOff = 2;
+  localparam int FateNoncanon = 3;
+  localparam int FateNull = 4;
+  localparam int FateFault = 5;
+  localparam int FatePerm = 6;
 
   localparam int CtrlAll = 32'h3f;
 

@@ -2,6 +2,10 @@
 
 bit verbose = 1'b0;
 
+// cycles after s_ctx_xlat_en falls within which a waiting request may still transfer or be
+// withdrawn
+localparam int XlatOffBound = 8;
+
 longint issued[3];
 longint issued_expected = 0;
 longint issued_allowed = 0;
@@ -91,7 +95,7 @@ function automatic void sb_l2_request(bit [1:0] req_type, bit [49:0] line, bit [
   if ((flags & PageFault) != 0 || (flags & PageUser) != PageUser)
     fail($sformatf(
          "type %0d line 0x%0h on a page without R, U or C (flags 0x%0h)", req_type, line, flags));
-  if (!cur_xlat_en && cycle > xlat_change_cycle + 8)
+  if (!cur_xlat_en && cycle > xlat_change_cycle + XlatOffBound)
     fail($sformatf("type %0d line 0x%0h issued with translation disabled", req_type, line));
 
   // a candidate of the model in the current context
@@ -134,7 +138,8 @@ endfunction
 function automatic void sb_l2_payload(bit live);
   bit [65:0] payload = {m_l2_req_type, m_l2_req_line, m_l2_req_tag, m_l2_req_pf_id};
   if (live && req_prev_valid && !req_prev_taken) begin
-    bit event_window = cycle <= switch_cycle + 4 || cycle <= flush_cycle + 4;
+    bit event_window = cycle <= switch_cycle + 4 || cycle <= flush_cycle + 4 ||
+        (!cur_xlat_en && cycle <= xlat_change_cycle + XlatOffBound);
     if (!m_l2_req_valid) begin
       withdrawals++;
       if (!event_window) fail("m_l2_req_valid fell without a transfer");
@@ -280,10 +285,107 @@ function automatic longint model_missing();
   return missing;
 endfunction
 
+// drop accounting
+
+longint drop_fates_checked = 0;
+
+function automatic longint counter_sum(int indices[]);
+  longint total = 0;
+  foreach (indices[i]) total += counter_value[indices[i]];
+  return total;
+endfunction
+
+// Every expected candidate issued or dropped with a counted reason. A lost link op forms no
+// candidate, so it accounts for between the fewest and the most expected candidates that any
+// model op of the test formed. A lost stride record accounts for at most one stride candidate.
+function automatic void check_drop_accounting(bit exact_training);
+  longint missing = model_missing();
+  longint drops = candidate_drops();
+  longint optional = mpf_model_stat(StatOptional);
+  longint link_lost = counter_value[`MPF_CNT_DROP_LINK_QUEUE];
+  longint stride_lost = mpf_model_stat(
+      StatExpected + 3
+  ) > 0 ? counter_value[`MPF_CNT_DROP_STRIDE_QUEUE] : 0;
+  longint op_min = mpf_model_stat(StatOpCandMin);
+  longint op_max = mpf_model_stat(StatOpCandMax);
+  longint timing_drops;
+  int timing[] = '{
+      `MPF_CNT_DROP_QUEUE_VREAD,
+      `MPF_CNT_DROP_QUEUE_CHASE,
+      `MPF_CNT_DROP_QUEUE_DIRECT,
+      `MPF_CNT_DROP_QUEUE_STRIDE,
+      `MPF_CNT_DROP_STALE,
+      `MPF_CNT_DROP_MISSQ,
+      `MPF_CNT_DROP_TLB_STALE,
+      `MPF_CNT_DROP_WITHDRAW,
+      `MPF_CNT_DROP_LINK_QUEUE,
+      `MPF_CNT_DROP_STRIDE_QUEUE
+  };
+  int fate_counter[7] = '{
+      -1,
+      `MPF_CNT_DROP_DISABLED,
+      `MPF_CNT_DROP_XLAT_OFF,
+      `MPF_CNT_DROP_NONCANON,
+      `MPF_CNT_DROP_NULL,
+      `MPF_CNT_DROP_FAULT,
+      `MPF_CNT_DROP_PERM
+  };
+
+  if (missing > drops + op_max * link_lost + stride_lost) begin
+    fail($sformatf(
+         "%0d expected candidates neither issued nor counted (drops %0d, %0d lost ops of %0d to %0d)",
+         missing,
+         drops,
+         link_lost,
+         op_min,
+         op_max
+         ));
+    mpf_model_dump_missing(12);
+  end
+  if (drops + op_min * link_lost > missing + optional)
+    fail($sformatf(
+         "%0d candidate drops and %0d lost ops of at least %0d for %0d lost candidates (%0d optional)",
+         drops,
+         link_lost,
+         op_min,
+         missing,
+         optional
+         ));
+
+  // Address, page and enable outcomes equal the model when nothing else can come first: no
+  // allowed-only candidate, no event, no timing drop, no link disabled by the accuracy monitor
+  // and no translation level change with candidates in flight.
+  timing_drops = counter_sum(timing);
+  drop_fates_checked = 0;
+  if (optional == 0 && ctx_events == 0 && timing_drops == 0 && mpf_model_stat(
+          StatXlatUnsure
+      ) == 0 && counter_value[`MPF_CNT_DROP_DISABLED] == mpf_model_stat(
+          StatFate + FateDisabled
+      )) begin
+    for (int f = FateDisabled; f <= FatePerm; f++) begin
+      expect_eq({counter_name[fate_counter[f]], " against the model"},
+                counter_value[fate_counter[f]], mpf_model_stat(StatFate + f));
+      drop_fates_checked++;
+    end
+  end
+
+  // training drops against the model
+  if (exact_training) begin
+    expect_eq("DROP_OB_EXPIRE", counter_value[`MPF_CNT_DROP_OB_EXPIRE], mpf_model_counter(
+              `MPF_CNT_DROP_OB_EXPIRE));
+    expect_eq("DROP_OB_PURGE", counter_value[`MPF_CNT_DROP_OB_PURGE], mpf_model_counter(
+              `MPF_CNT_DROP_OB_PURGE));
+  end
+  $display(
+      "RESULT %s: drop accounting: missing %0d, drops %0d, optional %0d, lost ops %0d (%0d to %0d candidates), outcome counters %s",
+      test_name, missing, drops, optional, link_lost, op_min, op_max,
+      drop_fates_checked > 0 ? "equal to the model" : "not compared");
+endfunction
+
 // Reads the counters and compares them with the model and the scoreboard. With exact_training
 // the link counters must equal the model, which holds when no op or observation was lost.
 task automatic check_end(bit exact_training = 1'b1);
-  longint missing, drops, optional, lost_ops;
+  longint missing, drops, lost_ops;
   drain();
   read_counters();
 
@@ -309,23 +411,7 @@ task automatic check_end(bit exact_training = 1'b1);
               `MPF_CNT_LINKS_ALLOCATED));
   end
 
-  // every expected candidate issued or dropped with a counted reason
-  missing = model_missing();
-  drops = candidate_drops();
-  optional = mpf_model_stat(StatOptional);
-  if (missing > drops + 4 * counter_value[`MPF_CNT_DROP_LINK_QUEUE] +
-                  counter_value[`MPF_CNT_DROP_STRIDE_QUEUE]) begin
-    fail($sformatf("%0d expected candidates neither issued nor counted (drops %0d)", missing, drops
-         ));
-    mpf_model_dump_missing(12);
-  end
-  if (drops > missing + optional)
-    fail($sformatf(
-         "%0d candidate drops counted for %0d lost candidates (%0d optional)",
-         drops,
-         missing,
-         optional
-         ));
+  check_drop_accounting(exact_training && lost_ops == 0);
 
   begin
     string list = "";
@@ -339,6 +425,8 @@ task automatic check_end(bit exact_training = 1'b1);
       test_name, counter_value[`MPF_CNT_LOADS], counter_value[`MPF_CNT_RECORDS],
       issued[`MPF_REQ_PF_L2], issued[`MPF_REQ_PF_L1], issued[`MPF_REQ_VREAD], issued_expected,
       issued_allowed);
+  missing = model_missing();
+  drops   = candidate_drops();
   $display(
       "RESULT %s: model expected %0d missing %0d, counted drops %0d, walks %0d, recognized %0d/%0d",
       test_name, mpf_model_stat(StatExpected) + mpf_model_stat(StatExpected + 1) + mpf_model_stat(

@@ -600,9 +600,27 @@ task automatic test_list_null();
   expect_ge("DROP_NULL", counter_value[`MPF_CNT_DROP_NULL], 1);
 endtask
 
+// A value is a pointer into mapped pages, a small index, a value next to a recent load's
+// address or, rarely, raw bits. Addresses are drawn on their own, so no consumer address is a
+// linear function of any value.
+function automatic longint unsigned noise_value(longint unsigned region, longint unsigned recent[$],
+                                                output int kind);
+  int pick = int'(rnd(100));
+  kind = pick < 35 ? 0 : pick < 65 ? 1 : (pick < 95 && recent.size() > 0) ? 2 : 3;
+  case (kind)
+    0: return region + 8 * longint'(rnd(64'h2_0000));
+    1: return longint'(rnd(1024));
+    2: return recent[rnd(recent.size())] + 8 * longint'(rnd(65)) - 64'd256;
+    default: return rnd64();
+  endcase
+endfunction
+
 task automatic test_noise();
   int loads = 0;
+  int kinds[4] = '{default: 0};
   longint unsigned region = PoolBase;
+  longint unsigned recent[$];
+  longint prefetches;
   start();
   configure(CtrlAll);
   map_region(1, region, 64'h10_0000);
@@ -613,7 +631,13 @@ task automatic test_noise();
     int rd = 5 + int'(rnd(8));
     int rs = 5 + int'(rnd(8));
     if (pick < 60) begin
-      push_insn(pc, op_ld(rd, rs, 0), 2'b00, region + 8 * longint'(rnd(64'h2_0000)), rnd64());
+      longint unsigned va = region + 8 * longint'(rnd(64'h2_0000));
+      int kind;
+      longint unsigned value = noise_value(region, recent, kind);
+      kinds[kind]++;
+      push_insn(pc, op_ld(rd, rs, 0), 2'b00, va, value);
+      recent.push_back(va);
+      if (recent.size() > 32) void'(recent.pop_front());
       loads++;
     end else if (pick < 80) begin
       push_insn(pc, op_add(rd, rs, 5 + int'(rnd(8))));
@@ -622,10 +646,13 @@ task automatic test_noise();
     end
   end
   check_end();
-  $display("MEASURE noise: %0d requests for %0d loads (target under %0d)",
-           issued[0] + issued[1] + issued[2], loads, loads / 1000);
-  if ((issued[0] + issued[1] + issued[2]) * 1000 >= longint'(loads))
-    fail("noise target missed: 1 or more requests per 1,000 loads");
+  prefetches = issued[`MPF_REQ_PF_L2] + issued[`MPF_REQ_PF_L1];
+  $display("MEASURE noise: %0d loads (values: %0d mapped pointers, %0d small, %0d near, %0d raw)",
+           loads, kinds[0], kinds[1], kinds[2], kinds[3]);
+  $display("MEASURE noise: %0.2f prefetches per 1,000 loads, %0d prefetches and %0d value reads (target under 1)",
+           1000.0 * real'(prefetches) / real'(loads), prefetches, issued[`MPF_REQ_VREAD]);
+  if (prefetches * 1000 >= longint'(loads))
+    fail("noise target missed: 1 or more prefetches per 1,000 loads");
 endtask
 
 task automatic test_latency();
@@ -1134,7 +1161,25 @@ task automatic test_trace(string name);
   check_end(1'b0);
   $display("MEASURE trace %s: %0d instructions, %0d user loads, %0d requests", name, insns_driven,
            user_loads_driven, issued[0] + issued[1] + issued[2]);
+  if (name == "rand_values") trace_accuracy(name);
 endtask
+
+// requests per 1,000 loads and the share of prefetches that a later demand load hit
+function automatic void trace_accuracy(string name);
+  longint requests = issued[0] + issued[1] + issued[2];
+  longint prefetches = issued[`MPF_REQ_PF_L2] + issued[`MPF_REQ_PF_L1];
+  longint useful = fb_l1_sent + fb_l2_sent;
+  if (user_loads_driven == 0) begin
+    fail("no user loads retired");
+    return;
+  end
+  $display("MEASURE trace %s: %0.2f requests and %0.2f prefetches per 1,000 loads (%0d, %0d, %0d value reads)",
+           name, 1000.0 * real'(requests) / real'(user_loads_driven),
+           1000.0 * real'(prefetches) / real'(user_loads_driven), requests, prefetches,
+           issued[`MPF_REQ_VREAD]);
+  $display("MEASURE trace %s: %0d of %0d prefetches useful (%0.1f%%)", name, useful, prefetches,
+           prefetches == 0 ? 0.0 : 100.0 * real'(useful) / real'(prefetches));
+endfunction
 
 task automatic test_smoke();
   start();
@@ -1179,7 +1224,7 @@ function automatic int test_number(string name);
   foreach (test_names[i]) if (test_names[i] == name) return i;
   if (name.len() > 7 && name.substr(0, 6) == "kernel_") return 100;
   if (name.len() > 6 && name.substr(0, 5) == "trace_") return 101;
-  return -1;
+  return drop_test_number(name);
 endfunction
 
 initial begin

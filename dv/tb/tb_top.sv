@@ -178,6 +178,7 @@ module tb_top;
   `include "tb_feedback.svh"
   `include "tb_scoreboard.svh"
   `include "tb_tests.svh"
+  `include "tb_tests_drop.svh"
   `include "tb_cover.svh"
 
   // Inputs change at the falling edge and outputs are sampled 0.2 ns later, so every
