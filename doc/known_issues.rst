@@ -159,6 +159,11 @@ Verification
    * - ``drop_flip`` fails
      - This RTL does not count ``DROP_FLIP``, so the counter is 0 with 568
        flips sent in bursts of sixteen. Kept out of the verdict.
+   * - ``drop_chase_cycle``, ``drop_chase_offwalk``, ``drop_chase_lifetime``
+       fail
+     - This RTL has no walk check and no cycle or lifetime end for hop
+       chases, so ``CHASE_CYCLE``, ``CHASE_OFFWALK`` and ``CHASE_LIFETIME``
+       stay 0. Kept out of the verdict.
    * - ``drop_stale`` fails
      - ``mpf_link`` clears its ops and candidate buffers at a context switch
        without a count, so 69 direct candidates of ops retired just before

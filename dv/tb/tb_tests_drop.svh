@@ -626,6 +626,56 @@ task automatic test_drop_stale();
   expect_eq("missing candidates against counted drops", model_missing(), candidate_drops());
 endtask
 
+// A four-node cyclic list walked by its producer, slowly enough that the chase stays ahead. Each
+// hop chase reads the four nodes once and ends on the cycle, and the producer's next op starts
+// the next one.
+task automatic test_drop_chase_cycle();
+  start();
+  configure(CtrlHopOnly);
+  list_build(1, 4, 1'b1);
+  list_walk(1, 120, 100);
+  check_end(1'b0);
+  $display("MEASURE drop_chase_cycle: %0d chases ended on a cycle, %0d hop reads",
+           counter_value[`MPF_CNT_CHASE_CYCLE], counter_value[`MPF_CNT_HOPS]);
+  expect_ge("CHASE_CYCLE", counter_value[`MPF_CNT_CHASE_CYCLE], 4);
+  expect_eq("HOPS against four reads per chase", counter_value[`MPF_CNT_HOPS],
+            4 * counter_value[`MPF_CNT_CHASE_CYCLE]);
+  expect_eq("CHASE_OFFWALK", counter_value[`MPF_CNT_CHASE_OFFWALK], 0);
+  expect_eq("CHASE_LIFETIME", counter_value[`MPF_CNT_CHASE_LIFETIME], 0);
+endtask
+
+// The producer walks 20 nodes of a long list, one node every 150 cycles so that the chase stays
+// ahead, then jumps 40 nodes ahead, six times. At every jump its chase is parked ahead on the
+// old walk, so exactly one chase ends off the walk.
+task automatic test_drop_chase_offwalk();
+  int jumps = 6;
+  start();
+  configure(CtrlHopOnly);
+  list_build(1, 60 * (jumps + 1) + 20, 1'b0);
+  for (int segment = 0; segment <= jumps; segment++) list_steps(1, 60 * segment, 20, 150);
+  check_end(1'b0);
+  expect_eq("CHASE_OFFWALK against the jumps", counter_value[`MPF_CNT_CHASE_OFFWALK], jumps);
+  // every node line is new, so each hop read is issued or dropped with a count
+  expect_eq("HOPS against the value reads", counter_value[`MPF_CNT_HOPS],
+            issued[`MPF_REQ_VREAD] + candidate_drops());
+  expect_eq("CHASE_CYCLE", counter_value[`MPF_CNT_CHASE_CYCLE], 0);
+endtask
+
+// A 70-node walk at one node every 52 cycles. The first chase stays ahead and ends after its
+// 64th read, well inside 4,096 cycles. Its restarts meet lines it has read and end at the
+// filter or run to the end of the walk.
+task automatic test_drop_chase_lifetime();
+  start();
+  configure(CtrlHopOnly);
+  list_build(1, 100, 1'b0);
+  list_walk(1, 70, 50);
+  check_end(1'b0);
+  expect_eq("CHASE_LIFETIME", counter_value[`MPF_CNT_CHASE_LIFETIME], 1);
+  expect_ge("HOPS", counter_value[`MPF_CNT_HOPS], 64);
+  expect_eq("CHASE_OFFWALK", counter_value[`MPF_CNT_CHASE_OFFWALK], 0);
+  expect_eq("CHASE_CYCLE", counter_value[`MPF_CNT_CHASE_CYCLE], 0);
+endtask
+
 // From reset, both records of five cycles in a row miss on new pcs in distinct sets. The
 // fifth cycle's second record is dropped.
 task automatic test_drop_stride_queue();
@@ -664,7 +714,10 @@ string drop_test_names[$] = '{
     "drop_stride_queue",
     "drop_cand_queue",
     "drop_cross",
-    "drop_stale"
+    "drop_stale",
+    "drop_chase_cycle",
+    "drop_chase_offwalk",
+    "drop_chase_lifetime"
 };
 
 function automatic int drop_test_number(string name);
@@ -753,5 +806,23 @@ end
 initial begin
   wait (selected == 213);
   test_drop_stale();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 214);
+  test_drop_chase_cycle();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 215);
+  test_drop_chase_offwalk();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 216);
+  test_drop_chase_lifetime();
   finish_test();
 end
