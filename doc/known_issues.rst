@@ -146,8 +146,8 @@ Verification
      - No port-visible quantity fixes ``DROP_CHASE_EVT`` or ``DROP_FLIP``.
        ``drop_chase_evt`` checks that the first is reached, and
        ``drop_flip`` that the second lies between 1 and the model's flips.
-       ``HOPS``, ``DROP_RSP_UNMATCHED`` and ``DROP_TLB_UNMATCHED`` are
-       compared exactly only in the tests named in ``verification.rst``.
+       ``DROP_QUEUE_STRIDE`` is checked within the eight stride candidates
+       that the model allows in ``drop_queue_stride``.
    * - ``drop_xlat_wait`` fails
      - Two prefetches waiting at ``m_l2_req`` when ``s_ctx_xlat_en`` falls
        stay valid and transfer when the L2 becomes ready 9 cycles later

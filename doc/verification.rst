@@ -431,6 +431,25 @@ Tests
      - A pointer link with 24 context switches between two ASIDs of one
        layout, each right behind producer ops. The model has no allowed
        candidate, and the missing candidates equal the counted drops.
+   * - ``drop_queue_stride``
+     - Eight strided producers over both banks with two consumers each, then
+       a burst of producer ops at two per cycle with the accuracy thresholds
+       set so that the limits never move. Four direct candidates a cycle
+       starve the stride queue, and the counted drops lie between the
+       missing candidates and those plus the first stride candidate of each
+       producer, which alone the model allows.
+   * - ``drop_chase_cycle``
+     - A four-node cyclic list walked one node every 100 cycles. Every hop
+       chase reads the four nodes and ends on the cycle, so ``HOPS`` equals
+       four times ``CHASE_CYCLE``.
+   * - ``drop_chase_offwalk``
+     - A long list walked in seven runs of 20 nodes, one node every 150
+       cycles, with a jump of 40 nodes between runs. ``CHASE_OFFWALK``
+       equals the six jumps, and ``HOPS`` equals the value reads issued plus
+       the counted drops.
+   * - ``drop_chase_lifetime``
+     - A 70-node walk at one node every 52 cycles. ``CHASE_LIFETIME`` is 1
+       (the first chase's 64th read) and ``HOPS`` is at least 64.
    * - ``drop_stride_queue``
      - From reset, four cycles of two stride misses on new PCs in distinct
        sets drop nothing, and after another reset five such cycles drop
@@ -497,8 +516,9 @@ listed.
      - ``drop_link_queue``
      - In the sum of counted drops equal to the missing candidates
    * - ``DROP_QUEUE_STRIDE``
-     - ``drop_link_queue`` (earlier burst), ``drop_chase_evt``
-     - In the two-sided candidate-drop rule only
+     - ``drop_queue_stride``
+     - In the counted drops, which lie between the missing candidates and
+       those plus the eight allowed stride candidates
    * - ``DROP_STALE``
      - ``drop_stale``
      - In the sum of counted drops equal to the missing candidates
@@ -552,8 +572,9 @@ listed.
      - ``drop_chase_full``, ``drop_cand_queue``
      - Against the model's run-ahead ops, and the sum of ends
    * - ``HOPS``
-     - ``list_walk``, ``list_cyclic``, ``list_null``
-     - At least 1, and 7 to 9 nodes ahead of the producer
+     - ``drop_chase_cycle``, ``drop_chase_offwalk``
+     - Four times ``CHASE_CYCLE``, and the value reads issued plus the
+       counted drops
    * - ``WALKS``
      - every test
      - Equal to the walks seen
@@ -563,9 +584,15 @@ listed.
    * - ``DROP_VBUF_FULL``
      - ``drop_vbuf_full``
      - At least 1, in the sum of ends
-   * - ``CHASE_OFFWALK``, ``CHASE_CYCLE``, ``CHASE_LIFETIME``
-     - none
-     - Not reached by a top-level test in this testbench
+   * - ``CHASE_OFFWALK``
+     - ``drop_chase_offwalk``
+     - Equal to the jumps of the walk
+   * - ``CHASE_CYCLE``
+     - ``drop_chase_cycle``
+     - A quarter of ``HOPS``
+   * - ``CHASE_LIFETIME``
+     - ``drop_chase_lifetime``
+     - Equal to 1 (hand count)
 
 Running
 -------

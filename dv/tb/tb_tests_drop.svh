@@ -2,7 +2,12 @@
 
 localparam int CtrlRunaheadOnly = CtrlEn | CtrlRunahead;
 localparam int ThreshNoDisable = 32'h00a0_4000;
+localparam int ThreshSteady = 32'h00ff_0000;
 localparam longint unsigned AliasStride = 64'h10_0000;
+
+// One consumer instruction serves every producer, each link with its own beta, which keeps the
+// load pcs within the 16-entry stride training cache.
+localparam longint unsigned ConsumerPc = CodeBase + 64'h800;
 
 // link prefetches seen at m_l2_req, by link index
 longint link_issues[512];
@@ -262,6 +267,49 @@ task automatic test_drop_link_queue();
             candidate_drops() + 2 * counter_value[`MPF_CNT_DROP_LINK_QUEUE]);
 endtask
 
+// Eight strided producers over both banks, each with two consumers, then a burst of producer
+// ops at two per cycle. Four direct candidates a cycle starve the stride queue. The accuracy
+// thresholds are set so that the K and D limits never move, and the model expects every
+// stride candidate but the first of each producer.
+task automatic test_drop_queue_stride();
+  int producers = 8;
+  int rounds = 24;
+  int burst = 40;
+  int order[$];
+  start();
+  configure(CtrlNoChase);
+  apb_write_ok(`MPF_REG_THRESH, ThreshSteady);
+  shuffled((rounds + burst) * producers, order);
+  map_region(1, TargetBase, 64'h20_0000);
+  for (int j = 0; j < producers; j++)
+    map_region(1, IndexBase + 64'h10_0000 * longint'(j), 64'h2000);
+  push_insn(ConsumerPc - 8, op_lui(11, 0));
+  push_insn(ConsumerPc - 4, op_lui(12, 0));
+  for (int i = 0; i < rounds + burst; i++)
+    for (int j = 0; j < producers; j++) begin
+      longint unsigned index = longint'(order[i*producers+j] * 8);
+      push_insn(producer_pc(j), op_ld(5, 12, 0), 2'b00,
+                IndexBase + 64'h10_0000 * longint'(j) + 8 * longint'(i), index);
+      if (i < rounds) begin
+        push_insn(ConsumerPc, op_slli(6, 5, 3));
+        push_insn(ConsumerPc + 4, op_add(6, 6, 11));
+        push_insn(ConsumerPc + 8, op_ld(7, 6, 0), 2'b00, TargetBase + (index << 3), rnd64());
+        push_insn(ConsumerPc + 12, op_ld(8, 6, 1024), 2'b00, TargetBase + (index << 3) + 1024,
+                  rnd64());
+        push_idle(3);
+      end
+    end
+  check_end(1'b0);
+  expect_ge("model stride candidates", mpf_model_stat(StatExpected + 3), producers);
+  expect_ge("DROP_QUEUE_STRIDE", counter_value[`MPF_CNT_DROP_QUEUE_STRIDE], 1);
+  expect_eq("DROP_LINK_QUEUE", counter_value[`MPF_CNT_DROP_LINK_QUEUE], 0);
+  // only the first stride candidate of each producer, which has no line before it, is allowed
+  expect_le("allowed-only candidates", mpf_model_stat(StatOptional), producers);
+  expect_ge("counted drops against the missing candidates", candidate_drops(), model_missing());
+  expect_le("counted drops against the missing and allowed candidates", candidate_drops(),
+            model_missing() + mpf_model_stat(StatOptional));
+endtask
+
 // twenty consumers of one producer instance overflow the 16-entry observation buffer
 
 task automatic test_drop_ob_expire();
@@ -329,9 +377,6 @@ endtask
 
 // stride-confident index producers run ahead while the L2 answers slowly
 
-// One consumer instruction serves every producer, each link with its own beta, which keeps the
-// load pcs within the 16-entry stride training cache.
-localparam longint unsigned ConsumerPc = CodeBase + 64'h800;
 
 function automatic void consumer_step(longint unsigned target);
   push_insn(ConsumerPc, op_slli(6, 5, 3));
@@ -717,7 +762,8 @@ string drop_test_names[$] = '{
     "drop_stale",
     "drop_chase_cycle",
     "drop_chase_offwalk",
-    "drop_chase_lifetime"
+    "drop_chase_lifetime",
+    "drop_queue_stride"
 };
 
 function automatic int drop_test_number(string name);
@@ -824,5 +870,11 @@ end
 initial begin
   wait (selected == 216);
   test_drop_chase_lifetime();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 217);
+  test_drop_queue_stride();
   finish_test();
 end
