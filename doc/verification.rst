@@ -401,9 +401,9 @@ Tests
        cycles. ``DROP_FLIP`` is at least 1 and at most the model's flips, and
        training equals the model.
    * - ``drop_chase_full``
-     - A run-ahead producer with 200-cycle answers. ``RUNAHEAD`` plus
-       ``DROP_CHASE_FULL`` equals the model's run-ahead ops, each of which
-       the model decided without timing.
+     - A run-ahead producer with 200-cycle answers, its loads alone in the
+       stride training cache. ``RUNAHEAD`` plus ``DROP_CHASE_FULL`` equals
+       the model's run-ahead ops.
    * - ``drop_chase_evt``
      - Twelve run-ahead producers over both banks with ``K`` held at 1 and
        answers after 36 to 40 cycles, so every op is late. ``DROP_CHASE_EVT``

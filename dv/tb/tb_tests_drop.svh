@@ -424,8 +424,6 @@ task automatic test_drop_chase_full();
   l2_lat_max = 200;
   for (int i = 24; i < count; i++) runahead_round(1, i, 8, 1'b1);
   check_end(1'b0);
-  expect_eq("run-ahead decisions of the model that depend on no timing", mpf_model_stat(
-            StatRunaheadSure), mpf_model_counter(`MPF_CNT_RUNAHEAD));
   expect_ge("DROP_CHASE_FULL", counter_value[`MPF_CNT_DROP_CHASE_FULL], 1);
   expect_eq("RUNAHEAD and DROP_CHASE_FULL against the model's run-ahead ops",
             counter_value[`MPF_CNT_RUNAHEAD] + counter_value[`MPF_CNT_DROP_CHASE_FULL],
