@@ -150,8 +150,9 @@ Verification
        that the model allows in ``drop_queue_stride``.
    * - ``drop_xlat_wait`` fails
      - Two prefetches waiting at ``m_l2_req`` when ``s_ctx_xlat_en`` falls
-       stay valid and transfer when the L2 becomes ready 9 cycles later
-       (the output register row above). Kept out of the verdict.
+       stay valid and transfer when the L2 is ready two edges later, where a
+       transfer may complete only at the first edge with the level low. Kept
+       out of the verdict.
    * - ``drop_vbuf_full`` fails
      - Ten run-ahead entries end on the uncounted value-buffer notice (row
        above), so ``DROP_VBUF_FULL`` is 0 and the ends of the entries do not

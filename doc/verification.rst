@@ -202,12 +202,13 @@ Every request transferred on ``m_l2_req`` must satisfy all of:
 * its line was not requested among the previous 64 requests, counting two
   withdrawn entries for each switch or flush,
 * a value read tag is not in use by a read the L2 has not answered,
-* it was not issued later than ``XlatOffBound`` (8) cycles after
-  ``s_ctx_xlat_en`` fell.
+* it did not transfer after the first edge at which ``s_ctx_xlat_en`` is
+  low, nor up to the second edge after it is high again (``interface.rst``,
+  translation disabled).
 
 The request payload must hold until the transfer, and ``m_l2_req_valid``
 may fall without a transfer only within four cycles of a switch or flush, or
-within ``XlatOffBound`` cycles after ``s_ctx_xlat_en`` fell.
+at the second edge with ``s_ctx_xlat_en`` low.
 Every walk must carry the current ASID, use an id that is not outstanding
 and differ in VPN from the other outstanding walk. While ``rst_n`` is low
 every valid and ready output must be low, and outside reset both response
@@ -382,8 +383,8 @@ Tests
        counters equal the model.
    * - ``drop_xlat_wait``
      - Four prefetches wait at ``m_l2_req`` and its input with the L2 not
-       ready when ``s_ctx_xlat_en`` falls. ``m_l2_req_valid`` must fall
-       within ``XlatOffBound`` cycles, nothing transfers after the L2 is
+       ready when ``s_ctx_xlat_en`` falls. ``m_l2_req_valid`` must be low at
+       the second edge with the level low, nothing transfers after the L2 is
        ready again, and every candidate is counted.
    * - ``drop_link_queue``
      - Eight trained producers, each with two consumers, all in bank 0, then

@@ -2,9 +2,9 @@
 
 bit verbose = 1'b0;
 
-// cycles after s_ctx_xlat_en falls within which a waiting request may still transfer or be
-// withdrawn
-localparam int XlatOffBound = 8;
+// A request may still transfer at the first edge with s_ctx_xlat_en low and is withdrawn at
+// the next one. None transfers from then until the second edge after the level is high again.
+localparam int XlatOffTransfers = 0;
 
 longint issued[3];
 longint issued_expected = 0;
@@ -95,8 +95,10 @@ function automatic void sb_l2_request(bit [1:0] req_type, bit [49:0] line, bit [
   if ((flags & PageFault) != 0 || (flags & PageUser) != PageUser)
     fail($sformatf(
          "type %0d line 0x%0h on a page without R, U or C (flags 0x%0h)", req_type, line, flags));
-  if (!cur_xlat_en && cycle > xlat_change_cycle + XlatOffBound)
+  if (!cur_xlat_en && cycle > xlat_change_cycle + XlatOffTransfers)
     fail($sformatf("type %0d line 0x%0h issued with translation disabled", req_type, line));
+  if (cur_xlat_en && cycle <= xlat_change_cycle + 1)
+    fail($sformatf("type %0d line 0x%0h issued as translation returned", req_type, line));
 
   // a candidate of the model in the current context
   va = sext48({vpn[35:0], line[5:0], 6'h0});
@@ -139,7 +141,7 @@ function automatic void sb_l2_payload(bit live);
   bit [65:0] payload = {m_l2_req_type, m_l2_req_line, m_l2_req_tag, m_l2_req_pf_id};
   if (live && req_prev_valid && !req_prev_taken) begin
     bit event_window = cycle <= switch_cycle + 4 || cycle <= flush_cycle + 4 ||
-        (!cur_xlat_en && cycle <= xlat_change_cycle + XlatOffBound);
+        (!cur_xlat_en && cycle <= xlat_change_cycle + XlatOffTransfers + 1);
     if (!m_l2_req_valid) begin
       withdrawals++;
       if (!event_window) fail("m_l2_req_valid fell without a transfer");

@@ -163,7 +163,7 @@ task automatic test_drop_addr();
 endtask
 
 // Requests waiting in the output queue and at its input when s_ctx_xlat_en falls, with the L2
-// not ready until the bound has passed. Each must be withdrawn within the bound and counted.
+// not ready until the withdrawal is due. Each must be withdrawn in time and counted.
 
 task automatic test_drop_xlat_wait();
   int count = 24;
@@ -195,17 +195,17 @@ task automatic test_drop_xlat_wait();
   push_xlat(1'b0);
   tick();
   change = xlat_change_cycle;
-  for (int i = 0; i < 4 * XlatOffBound; i++) begin
+  for (int i = 0; i < 16; i++) begin
     tick();
     if (fell < 0 && !m_l2_req_valid) fell = cycle - change;
-    if (cycle > change + XlatOffBound) l2_hold = 1'b0;
+    if (cycle > change + XlatOffTransfers + 1) l2_hold = 1'b0;
   end
   expect_eq("requests issued with translation disabled", issued[`MPF_REQ_PF_L1], waiting);
   $display(
       "MEASURE drop_xlat_wait: m_l2_req_valid low %0d cycles after s_ctx_xlat_en fell (bound %0d)",
-      fell, XlatOffBound);
+      fell, XlatOffTransfers + 1);
   if (fell < 0) fail("m_l2_req_valid stayed high with translation disabled");
-  else expect_le("cycles to withdraw with translation disabled", fell, XlatOffBound);
+  else expect_le("cycles to withdraw with translation disabled", fell, XlatOffTransfers + 1);
 
   // translation back on, and the link prefetches again
   push_idle(20);
