@@ -522,7 +522,8 @@ listed.
        those plus the eight allowed stride candidates
    * - ``DROP_STALE``
      - ``drop_stale``
-     - In the sum of counted drops equal to the missing candidates
+     - In the sum of counted drops equal to the missing candidates (fails,
+       see ``known_issues.rst``)
    * - ``DROP_DISABLED``, ``DROP_XLAT_OFF``, ``DROP_NONCANON``,
        ``DROP_NULL``, ``DROP_FAULT``, ``DROP_PERM``
      - ``drop_addr``
@@ -531,8 +532,8 @@ listed.
      - ``drop_cross``
      - Equal to ``RUNAHEAD``
    * - ``DROP_MISSQ``
-     - ``drop_ort_wait``, ``drop_link_queue``
-     - In the sums of ends and of counted drops
+     - ``drop_ort_wait``, ``drop_vbuf_full``
+     - In the sum of ends
    * - ``DROP_FILTER``
      - ``drop_link_queue``, ``drop_ort_wait``
      - In the sum of counted drops, and 0 where every read waits
