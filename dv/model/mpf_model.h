@@ -102,6 +102,7 @@ int64_t mpf_model_stat(int which);
 void mpf_model_dump_missing(int limit);
 int mpf_model_pc_count(void);
 int64_t mpf_model_pc_stat(int index, int which);
+void mpf_model_op_window(void);
 
 #ifdef __cplusplus
 }
