@@ -19,6 +19,7 @@ TOP_KERNELS := kernel_spmv kernel_list kernel_tree kernel_hash kernel_isort kern
 TOP_SYNTHETIC := trace_rand_values trace_null_lists trace_cyclic_lists trace_noncanonical \
 	trace_index_wrap trace_supervisor
 TOP_TESTS := $(TOP_DIRECTED) $(TOP_KERNELS) $(TOP_SYNTHETIC)
+TOP_TIMING := $(patsubst kernel_%,timing_%,$(TOP_KERNELS)) $(patsubst trace_%,timing_%,$(TOP_SYNTHETIC))
 
 # failing tests listed in doc/known_issues.rst, run and reported but kept out of the verdict
 TOP_KNOWN_FAIL :=
@@ -27,7 +28,7 @@ TB_VFLAGS := --binary --timing --assert -j $(NPROC) --x-initial unique --x-assig
 	--timescale 1ns/1ps --output-split 8000 --output-split-cfuncs 1000 -Wno-fatal -Wno-lint -Wno-style --top-module tb_top -Mdir $(TB_DIR) -o Vtb_top \
 	-Irtl -Idv/tb -CFLAGS "-I$(abspath dv/model)"
 
-.PHONY: test-top tb-build $(TOP_TESTS:%=test-top-%)
+.PHONY: test-top tb-build timing-summary $(TOP_TESTS:%=test-top-%) $(TOP_TIMING:timing_%=test-timing-%)
 
 tb-build: $(TB_BIN)
 
@@ -39,7 +40,7 @@ $(TB_BIN): $(TB_SV) $(TB_SVH) $(TB_C) $(TB_RTL) $(TB_SVA) rtl/mpf_sim.f dv/tb.mk
 # one test: PASS only with its PASS line and a zero exit status
 define tb_run
 $(TB_BIN) +TEST=$(1) +SEED=$(TB_SEED) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
-	$(if $(filter trace_% kernel_%,$(1)),+TRACE=$(TB_TRACES)/$(patsubst kernel_%,%,$(patsubst trace_%,%,$(1))).trace) \
+	$(if $(filter trace_% kernel_% timing_%,$(1)),+TRACE=$(TB_TRACES)/$(patsubst timing_%,%,$(patsubst kernel_%,%,$(patsubst trace_%,%,$(1)))).trace) \
 	>$(TB_DIR)/$(1).log 2>&1 && grep -qx "PASS $(1)" $(TB_DIR)/$(1).log \
 	&& echo "PASS $(1)" || { echo "FAIL $(1)"; grep -E "^(ERROR|%Error|MEASURE)" $(TB_DIR)/$(1).log | head -n 8; false; }
 endef
@@ -62,4 +63,18 @@ test-top: $(TB_BIN)
 		done; \
 		fail=$$(( $(words $(TOP_TESTS)) - pass - known )); \
 		echo "known failures kept out of the verdict: $$known"; \
+		echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+# memory-timing replay of one trace, with its MEASURE line
+$(TOP_TIMING:timing_%=test-timing-%): test-timing-%: $(TB_BIN)
+	@( $(call tb_run,timing_$*) ); status=$$?; grep -h '^MEASURE timing' $(TB_DIR)/timing_$*.log; exit $$status
+
+timing-summary: $(TB_BIN)
+	@$(MAKE) --no-print-directory traces >$(TB_DIR)/traces.log 2>&1 || echo "traces: not built, see $(TB_DIR)/traces.log"
+	@rm -f $(TB_DIR)/timing.txt
+	@printf '%s\n' $(TOP_TIMING:timing_%=%) | xargs -P $(NPROC) -I{} $(MAKE) --no-print-directory -s test-timing-{} \
+		>>$(TB_DIR)/timing.txt 2>&1 || true
+	@grep -E '^(PASS|FAIL) ' $(TB_DIR)/timing.txt | sort -k2
+	@grep -h '^MEASURE timing' $(TOP_TIMING:%=$(TB_DIR)/%.log) 2>/dev/null || true
+	@pass=$$(grep -c '^PASS ' $(TB_DIR)/timing.txt); fail=$$(( $(words $(TOP_TIMING)) - pass )); \
 		echo "$$pass passed, $$fail failed"; test $$fail -eq 0

@@ -67,6 +67,7 @@ function automatic void monitor_l2(bit live);
   if (live && m_l2_req_valid && m_l2_req_ready) begin
     note_progress();
     sb_l2_request(m_l2_req_type, m_l2_req_line, m_l2_req_tag, m_l2_req_pf_id);
+    timing_block_request(m_l2_req_type, m_l2_req_line);
     if (m_l2_req_type == `MPF_REQ_VREAD) begin
       l2_read_t rd;
       rd.tag = m_l2_req_tag;

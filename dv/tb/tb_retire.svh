@@ -58,6 +58,11 @@ function automatic void push_xlat(bit enable);
   push_marker(ItemXlat, 0, longint'(enable));
 endfunction
 
+function automatic void ret_pop();
+  void'(ret_q.pop_front());
+  timing_retire_head();
+endfunction
+
 // Packs up to four instructions and two loads per cycle, in order. Markers end the group,
 // and a switch or flush is asserted in the cycle of the group that follows it.
 function automatic void drive_retire(bit in_reset);
@@ -68,25 +73,26 @@ function automatic void drive_retire(bit in_reset);
   bit idle = 1'b0;
   ret_item_t group[4];
 
+  timing_step();
   while (ret_q.size() > 0 && lanes < 4 && !idle) begin
     ret_item_t item = ret_q[0];
     case (item.kind)
       ItemIdle: begin
         if (lanes == 0) begin
           ret_q[0].count--;
-          if (ret_q[0].count <= 0) void'(ret_q.pop_front());
+          if (ret_q[0].count <= 0) ret_pop();
         end
         idle = 1'b1;
       end
       ItemBreak: begin
-        void'(ret_q.pop_front());
+        ret_pop();
         if (lanes > 0) idle = 1'b1;
       end
       ItemSwitch, ItemFlush, ItemXlat: begin
         if (lanes > 0) begin
           idle = 1'b1;
         end else begin
-          void'(ret_q.pop_front());
+          ret_pop();
           if (item.kind == ItemSwitch) begin
             ctx_switch = 1'b1;
             prev_asid  = cur_asid;
@@ -100,10 +106,10 @@ function automatic void drive_retire(bit in_reset);
         end
       end
       default: begin
-        if (is_load_insn(item.insn) && loads == pack_loads) begin
+        if (is_load_insn(item.insn) && loads == pack_loads || !timing_head_ready()) begin
           idle = 1'b1;
         end else begin
-          void'(ret_q.pop_front());
+          ret_pop();
           group[lanes] = item;
           lanes++;
           if (is_load_insn(item.insn)) loads++;

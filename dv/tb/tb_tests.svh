@@ -1179,6 +1179,8 @@ function automatic int test_number(string name);
   foreach (test_names[i]) if (test_names[i] == name) return i;
   if (name.len() > 7 && name.substr(0, 6) == "kernel_") return 100;
   if (name.len() > 6 && name.substr(0, 5) == "trace_") return 101;
+  if (name.len() > 7 && name.substr(0, 6) == "timing_") return 102;
+  if (chase_test_number(name) >= 0) return chase_test_number(name);
   return -1;
 endfunction
 

@@ -172,12 +172,14 @@ module tb_top;
   bit fb_enable = 1'b1;
 
   `include "tb_retire.svh"
+  `include "tb_timing.svh"
   `include "tb_l2.svh"
   `include "tb_tlb.svh"
   `include "tb_apb.svh"
   `include "tb_feedback.svh"
   `include "tb_scoreboard.svh"
   `include "tb_tests.svh"
+  `include "tb_tests_chase.svh"
   `include "tb_cover.svh"
 
   // Inputs change at the falling edge and outputs are sampled 0.2 ns later, so every
