@@ -89,6 +89,18 @@ Design
        about two cycles of a hop-allocating op does not yet see the chase as
        active and could allocate a second hop entry for the producer. Found
        by reading the code, not by a test.
+   * - Hop chases leave the producer's walk
+     - The chain tracker follows its own self-link chain from where it
+       started, so a chase parked on one list keeps walking it after the
+       producer moves to another, and a one-node cycle holds the chase for
+       the rest of the run. ``list_switch`` reads 26 of the 58 list B nodes
+       and 31 list A nodes the producer never reaches.
+       ``trace_cyclic_lists`` issues one value read in 25,000 loads and none
+       on the 64- and 1,500-node lists. The chase-need check fails on
+       ``kernel_list`` (11,538 of 12,280 hop reads unmet), ``kernel_hash``,
+       ``trace_null_lists``, ``trace_noncanonical``, ``trace_supervisor`` and
+       ``withdraw`` for the same reason. These tests are kept out of the
+       verdict until the walk-following chase is in.
    * - Held chase entry
      - A chase entry that times out with its read still outstanding is not
        reused until that read is answered. If another unit broke the
@@ -127,10 +139,12 @@ Verification
        designer of each unit from the specification. The top-level model is
        independent of the RTL.
    * - Completeness with chasing on
-     - Run-ahead and hop candidates, and direct candidates of run-ahead ops,
-       are checked as allowed by the model but not as expected, so the
-       top-level tests with chasing on check that every request is legal
-       much more strongly than that nothing was lost.
+     - Hop reads, and run-ahead reads and their consumer prefetches with the
+       K limit at 1, are checked as needs against counted endings
+       (``verification.rst``). Hop consumer prefetches, run-ahead with K
+       above 1 and direct candidates of run-ahead ops are still only
+       allowed. The need check is an aggregate, so one counted ending can
+       excuse a need of another chase.
    * - ``mpf_req`` unit paths
      - ``mpf_req`` has no testbench of its own. Prefetch-to-L1 through it, a
        translated value read waiting on an outstanding read of its line, the

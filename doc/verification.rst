@@ -40,6 +40,15 @@ Structure
      - Request, walk and reset checks, end-of-test checks.
    * - ``dv/tb/tb_tests.svh``
      - Stimulus helpers and the tests.
+   * - ``dv/tb/tb_timing.svh``
+     - Memory-timing replay: instruction window, register readiness, L1D
+       and L2 model.
+   * - ``dv/tb/tb_chase_check.svh``
+     - Chase needs from the model, checked against the requests and the
+       counted endings.
+   * - ``dv/tb/tb_tests_chase.svh``
+     - Chase tests, the timing replay tests and the cyclic-lists trace
+       checks.
    * - ``dv/model/mpf_env.c``
      - Page tables per ASID, the memory image, decode and the PC hash.
    * - ``dv/model/mpf_model.c``
@@ -72,6 +81,73 @@ records. Retire is never stalled by the DUT because the tap has no ready.
 
 The same groups are passed to the reference model in the cycle they are
 driven. Groups driven while ``rst_n`` is low are not passed to the model.
+
+Memory-timing replay
+~~~~~~~~~~~~~~~~~~~~
+
+The back-to-back replay is the worst case for training bandwidth, and the
+training-drop target is measured in it. It also lets the producer of a list
+or tree walk retire every cycle or two wherever its data is, so the producer
+outruns every hop chase. The ``timing_*`` tests replay a trace with memory
+timing instead.
+
+Instructions enter a window of 192 in program order. An instruction issues
+once the integer registers it reads are ready, taking the register from the
+trace's ``rs1`` and ``rs2`` fields. At most two loads issue per cycle. A load's
+destination is ready when its data returns, after the latency of the level
+that holds its line, and other instructions take one cycle. Retire stays in
+program order with at most four instructions and two loads per cycle, and a
+load retires only once its data has returned. Branches are taken as
+predicted, stores have no timing, and FP registers are not tracked.
+
+.. list-table:: Cache model of the timing replay
+   :header-rows: 1
+   :widths: 16 16 36 32
+
+   * - Level
+     - Size
+     - Organization
+     - Load-to-use latency (cycles)
+   * - L1D
+     - 32 KiB
+     - 64 sets of 8 ways, LRU
+     - 4
+   * - L2
+     - 1 MiB
+     - 1,024 sets of 16 ways, LRU
+     - 20 to 40, uniform
+   * - Memory
+     - unlimited
+     -
+     - 200
+
+Lines are physical lines, found through the page tables as for feedback. A
+demand miss fills both levels, and a load to a line still being filled
+waits for the fill. A request of the block placed on ``m_l2_req`` and
+accepted puts its line in the L2 at once, and a prefetch to the L1 puts it in
+the L1 as well, so a prefetched or value-read line is an L2 hit, and a line
+prefetched to the L1 an L1 hit, from the cycle the L2 accepts the request.
+
+Each timing test prints one ``MEASURE timing`` line with these figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Figure
+     - Definition
+   * - Covered misses
+     - Demand L1 misses whose line the block requested (any type) before the
+       load issued, over all demand L1 misses. The first demand hit on a
+       line placed in the L1 by a prefetch to the L1 counts as a covered
+       miss. One request covers one miss at most.
+   * - Useful prefetches
+     - Useful feedback sent, which is the first retired demand load to a
+       prefetched line, over prefetches issued of both types.
+   * - Requests per 1,000 loads
+     - Prefetches and value reads accepted per 1,000 retired user loads.
+   * - Cycles
+     - From the first to the last retire.
 
 Environment models
 ------------------
@@ -147,10 +223,12 @@ set. The split is:
    * - Run-ahead
      - Allowed: value reads at ``a + K * stride`` for ``K`` from 1 to 16, and
        each predicting slot's ``alpha * v + beta`` on the word read there.
+       With the K limit at 1 the read at ``a + stride`` and its slots'
+       prefetches are also needs (see `Chase needs`_).
    * - Hop chase
      - Allowed: the chain of value reads from the self-link candidate, up to
        64 nodes or the first repeated line, and the other slots' candidates on
-       each word.
+       each word. The read of the self-link candidate is also a need.
 
 Requests match on type, virtual line and ``pf_id``. The way bits of a stride
 ``pf_id`` are not compared, because the replacement order of the stride table
@@ -164,6 +242,80 @@ buffer, and those not applied count as purged. Only one consumer without a
 slot takes a slot in one op. An unusable ``beta_i`` leaves ``Q = 0``. A slot
 taken in the op does not predict. The chain-select bit flips when an applied
 observation of an existing slot leaves all four ``Q`` at 0.
+
+Chase needs
+-----------
+
+For each producer op the model also lists the requests the chain tracker
+owes for it, computed from the same memory image as the L2 model. These
+*needs* are checked against the requests seen, not matched one to one,
+because the specification leaves free how far ahead of its producer a chase
+runs, and whether a read is sent, served from the value buffer, coalesced
+with a read in flight or dropped as a duplicate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Need
+     - Made by
+     - Met by
+   * - Hop read
+     - Every op of a self-link producer that is not stride-confident and
+       whose self-link slot predicts, with ``CTRL.HOP_EN`` set
+     - A value read of the line of the self-link candidate, which is the node
+       the producer loads next
+   * - Run-ahead read
+     - Every run-ahead op while ``LIMITS.K_MAX`` is 1, when the model's
+       stride verdict does not depend on training-cache timing
+     - A value read of the line of ``a + stride``
+   * - Run-ahead consumer
+     - Each predicting slot of such an op, on the word at ``a + stride``
+       with the load's funct3
+     - A prefetch to the L2 of the line of ``alpha * v + beta``
+
+No need is made while ``CTRL.EN`` is 0 or translation is disabled, or for an
+address that fails a check independent of timing (non-canonical, null page,
+a read crossing its 8-byte word, unmapped, fault, or a page without R, U and
+cacheable), so those drops are never taken as excuses.
+
+A need is met when one of these holds:
+
+* At the op's retire cycle its physical line is in the filter window (the
+  last 64 requests, as the scoreboard counts them) or among the last four
+  lines the L2 returned (the value buffer), or a request of its kind for
+  the line was accepted within the previous 4,096 cycles.
+* A request of its kind for the line is accepted within 512 cycles after
+  the op for a read, or 768 cycles for a consumer prefetch.
+
+At the end of the test the unmet needs must not exceed the sum of
+``CHASE_OFFWALK`` and the drops that depend on timing or state:
+``DROP_CHASE_FULL``, ``DROP_QUEUE_VREAD``, ``DROP_QUEUE_CHASE``,
+``DROP_STALE``, ``DROP_DISABLED``, ``DROP_MISSQ``, ``DROP_FILTER``,
+``DROP_L2_ERR``, ``DROP_TIMEOUT``, ``DROP_TLB_STALE``, ``DROP_WITHDRAW``,
+``DROP_ORT_FULL``, ``DROP_CHASE_EVT`` and ``DROP_VBUF_FULL``. Needs still
+open at a context switch, a TLB flush or a reset are set aside and reported,
+because the event ends the chases they belong to.
+
+The bounds follow from the chase rules:
+
+* The lookback of 4,096 cycles is the entry lifetime. A chase still alive at
+  the op made its reads within that time. One that has ended lets the op's
+  own allocation start a new chase, which reads the node after the op.
+* The forward windows are two and three ``CHASE_TIMEOUT`` periods. A read
+  may wait for the answer to its chase's previous read and then for its own
+  translation and queueing, and a consumer prefetch also waits for the
+  answer to its read. A longer wait ends the entry with ``DROP_TIMEOUT``.
+* One ``CHASE_OFFWALK`` excuses one need. A chase that falls behind its
+  producer is compared at the producer's next op with a read made for an
+  instance already passed, ends, and restarts from the op's value, so one
+  node, the one that op loaded, is left unread.
+
+The check cannot be weaker without passing a chase that issues nothing,
+since such a chase leaves every need unmet with no counted ending. It cannot
+be stronger without fixing what the specification leaves free: a chase that
+runs ahead and one restarted behind its producer, and a read that is sent and
+one that is served from the value buffer, meet the same needs.
 
 Unlimited model
 ---------------
@@ -224,6 +376,8 @@ then reads every counter over APB and checks:
    * - ``OBS_RECOGNIZED``, ``LINKS_ALLOCATED``
      - Equal to the model when the test asks for it and neither side lost an
        op or an observation.
+   * - Chase needs
+     - Unmet needs at most the counted endings of `Chase needs`_.
    * - Candidate drops
      - Expected candidates not issued must not exceed the sum of the
        candidate drop counters (``DROP_QUEUE_*``, ``DROP_STALE`` to
@@ -351,6 +505,25 @@ Tests
    * - ``trace_*``
      - The synthetic traces (random values, null and cyclic lists,
        non-canonical pointers, index wrap, supervisor) under the scoreboard.
+       On ``cyclic_lists``, at least a quarter of the node lines of the
+       64-node list and of the 1,500-node list are value-read while each is
+       walked. A quarter is asked because in this replay the producer
+       outruns the chase, which restarts behind it.
+   * - ``list_switch``
+     - List A of 100 nodes walked for 60 steps, then list B of 100 nodes in
+       another region with the same code, one step every 150 cycles, K limit
+       1. At least 54 of the nodes 2 to 59 of each walk are value-read, and
+       no node of list A past node 69 is read, so the chase follows the
+       producer onto list B.
+   * - ``stride_change``
+     - An index producer at a stride of 64 bytes for 100 ops, then 192 bytes
+       for 100 ops, 60 idle cycles per iteration, K limit 1. From the fourth
+       op after the change every run-ahead read is at the new stride (95 of
+       95) and none is at the old one.
+   * - ``timing_*``
+     - Every kernel and synthetic trace in the memory-timing replay, under
+       the scoreboard and the chase needs, with its ``MEASURE timing`` line.
+       The cyclic-lists checks of ``trace_cyclic_lists`` apply as well.
 
 Kernel and synthetic tests map every page a load touches (and the three
 pages after it) and fill the memory image with the values the trace read, so
@@ -371,6 +544,13 @@ Running
        targets, and ``N passed, N failed``. Exits non-zero on any failure.
    * - ``make test-top-<name>``
      - Runs one test. The log is ``build/tb/<name>.log``.
+   * - ``make test-timing-<trace>``
+     - Runs one trace in the memory-timing replay and prints its
+       ``MEASURE timing`` line. The log is ``build/tb/timing_<trace>.log``.
+   * - ``make timing-summary``
+     - Builds the traces, runs every timing test and prints their results
+       and ``MEASURE timing`` lines. The timing tests are not part of
+       ``make test-top``.
    * - ``build/tb/Vtb_top +TEST=<name> +TRACE=<file>``
      - Runs a trace test on any trace file.
 

@@ -84,6 +84,15 @@ typedef struct {
   uint64_t left;
 } bucket_t;
 
+// a chase read or consumer prefetch the block owes for one producer op
+typedef struct {
+  int kind;
+  uint64_t va;
+  int pf_id;
+} chase_need_t;
+
+enum { NEED_HOP_READ, NEED_RUNAHEAD_READ, NEED_RUNAHEAD_CONSUMER };
+
 static struct {
   int epoch;
   int asid;
@@ -129,6 +138,12 @@ static struct {
   uint64_t allowed_matched;
   uint64_t optional;
   int debug;
+
+  int k_max;
+  chase_need_t *need;
+  uint64_t need_head;
+  uint64_t need_count;
+  uint64_t need_size;
 } m;
 
 static const int alpha_of[4] = {1, 2, 4, 8};
@@ -410,6 +425,71 @@ static void apply_obs(link_entry_t *e, const obs_t *o, int index) {
   if (!fresh && !s->q[0] && !s->q[1] && !s->q[2] && !s->q[3]) m.csel[o->consumer & 0xff] ^= 1;
 }
 
+// chase needs
+
+static void need_push(int kind, uint64_t va, int pf_id) {
+  if (m.need_count == m.need_size) {
+    uint64_t size = m.need_size ? m.need_size * 2 : 1024;
+    chase_need_t *grown = (chase_need_t *)malloc(size * sizeof(chase_need_t));
+    for (uint64_t i = 0; i < m.need_count; i++) grown[i] = m.need[(m.need_head + i) % m.need_size];
+    free(m.need);
+    m.need = grown;
+    m.need_head = 0;
+    m.need_size = size;
+  }
+  chase_need_t *n = &m.need[(m.need_head + m.need_count++) % m.need_size];
+  n->kind = kind;
+  n->va = va;
+  n->pf_id = pf_id;
+}
+
+// the checks every candidate passes whatever the timing: canonical, not the null page, mapped
+// readable, user and cacheable, and for a read a word that does not cross 8 bytes
+static int need_address_ok(i128 va, int read, int funct3) {
+  if (!fits64(va)) return 0;
+  uint64_t address = (uint64_t)va;
+  if (((address >> 12) & ((1ull << 36) - 1)) == 0) return 0;
+  uint64_t value;
+  if (read) return env_load_value(m.asid, address, funct3, &value);
+  uint64_t pa;
+  int flags;
+  if (!env_translate(m.asid, address, &pa, &flags)) return 0;
+  return (flags & (PAGE_FAULT | PAGE_R | PAGE_U | PAGE_C)) == (PAGE_R | PAGE_U | PAGE_C);
+}
+
+static int need_enabled(void) { return (m.ctrl & 1) && m.xlat_en; }
+
+static void need_hop(const link_entry_t *e, int self, const record_t *r) {
+  const slot_t *s = &e->slot[self];
+  i128 next = (i128)alpha_of[best_alpha(s)] * (int64_t)r->value + s->beta[best_alpha(s)];
+  if (need_enabled() && need_address_ok(next, 1, r->funct3)) need_push(NEED_HOP_READ, (uint64_t)next, 0);
+}
+
+static void need_runahead(int index, const link_entry_t *e, const int *pred, const record_t *r, int64_t stride) {
+  i128 ahead = (i128)(int64_t)r->va + stride;
+  uint64_t value;
+  if (!need_enabled() || !need_address_ok(ahead, 1, r->funct3)) return;
+  need_push(NEED_RUNAHEAD_READ, (uint64_t)ahead, 0);
+  if (!env_load_value(m.asid, (uint64_t)ahead, r->funct3, &value)) return;
+  for (int j = 0; j < 4; j++) {
+    if (!pred[j]) continue;
+    const slot_t *s = &e->slot[j];
+    i128 target = (i128)alpha_of[best_alpha(s)] * (int64_t)value + s->beta[best_alpha(s)];
+    if (need_address_ok(target, 0, 0)) need_push(NEED_RUNAHEAD_CONSUMER, (uint64_t)target, 1 << 11 | index << 2 | j);
+  }
+}
+
+int mpf_model_chase_take(int64_t *va, int *kind, int *pf_id) {
+  if (m.need_count == 0) return 0;
+  chase_need_t *n = &m.need[m.need_head];
+  *va = (int64_t)n->va;
+  *kind = n->kind;
+  *pf_id = n->pf_id;
+  m.need_head = (m.need_head + 1) % m.need_size;
+  m.need_count--;
+  return 1;
+}
+
 static void allow_hop_chain(int index, const link_entry_t *e, const int *pred, int self, uint64_t start, int funct3) {
   const slot_t *s = &e->slot[self];
   int alpha = alpha_of[best_alpha(s)];
@@ -548,6 +628,7 @@ static void link_op(const record_t *r, const verdict_t *v) {
     if (v->sure) m.runahead_sure++;
     allow_runahead(index, e, pred, r, v->stride);
     m.optional += 5;
+    if (m.k_max == 1 && v->sure) need_runahead(index, e, pred, r, v->stride);
   }
   if (hop) {
     m.hop_seen[index] = m.epoch + 1;
@@ -555,6 +636,7 @@ static void link_op(const record_t *r, const verdict_t *v) {
     i128 start = (i128)alpha_of[best_alpha(s)] * (int64_t)r->value + s->beta[best_alpha(s)];
     if (fits64(start)) allow_hop_chain(index, e, pred, self, (uint64_t)start, r->funct3);
     m.optional += 4 * 16;
+    if (!v->conf) need_hop(e, self, r);
   }
   if (v->conf) stride_notice(r, v, runahead, v->sure);
 
@@ -616,6 +698,7 @@ void mpf_model_reset(void) {
   map_clear(&m.expected);
   map_clear(&m.allowed);
   free(m.bucket);
+  free(m.need);
   int epoch = m.epoch;
   memset(&m, 0, sizeof(m));
   m.epoch = epoch + 1;
@@ -623,6 +706,7 @@ void mpf_model_reset(void) {
   m.d = 4;
   m.strict_stride = 1;
   m.stride_exact = 1;
+  m.k_max = 16;
   m.debug = getenv("MPF_MODEL_DEBUG") != NULL;
   unl_reset();
 }
@@ -632,6 +716,8 @@ void mpf_model_config(int ctrl, int d, int strict_stride) {
   m.d = d < 1 ? 1 : (d > 16 ? 16 : d);
   m.strict_stride = strict_stride;
 }
+
+void mpf_model_limits(int k_max) { m.k_max = k_max < 1 ? 1 : (k_max > 16 ? 16 : k_max); }
 
 void mpf_model_context(int asid, int xlat_en) {
   m.asid = asid;

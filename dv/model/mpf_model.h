@@ -91,6 +91,7 @@ void mpf_env_write64(int64_t pa, int64_t data);
 int mpf_env_write_va(int asid, int64_t va, int64_t data);
 void mpf_model_reset(void);
 void mpf_model_config(int ctrl, int d, int strict_stride);
+void mpf_model_limits(int k_max);
 void mpf_model_context(int asid, int xlat_en);
 int mpf_model_epoch(void);
 void mpf_model_group(int64_t cycle, int ctx_switch);
@@ -100,6 +101,7 @@ int mpf_model_match(int min_epoch, int type, int64_t va_line, int pf_id);
 int64_t mpf_model_counter(int index);
 int64_t mpf_model_stat(int which);
 void mpf_model_dump_missing(int limit);
+int mpf_model_chase_take(int64_t *va, int *kind, int *pf_id);
 
 #ifdef __cplusplus
 }

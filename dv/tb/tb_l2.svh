@@ -68,6 +68,7 @@ function automatic void monitor_l2(bit live);
     note_progress();
     sb_l2_request(m_l2_req_type, m_l2_req_line, m_l2_req_tag, m_l2_req_pf_id);
     timing_block_request(m_l2_req_type, m_l2_req_line);
+    need_request(m_l2_req_type, m_l2_req_line);
     if (m_l2_req_type == `MPF_REQ_VREAD) begin
       l2_read_t rd;
       rd.tag = m_l2_req_tag;
@@ -82,6 +83,7 @@ function automatic void monitor_l2(bit live);
     end
   end
   sb_l2_payload(live);
+  need_expire(1'b0);
 
   if (live && m_l2_rsp_valid && m_l2_rsp_ready) begin
     note_progress();
@@ -90,6 +92,8 @@ function automatic void monitor_l2(bit live);
     else l2_answers++;
     if (l2_current.error) l2_errors_sent++;
     if (l2_current.before_reset) l2_prereset_sent++;
+    if (!l2_current.bogus && !l2_current.error && !l2_current.before_reset)
+      need_returned(longint'(l2_current.line));
     if (!l2_current.bogus && (l2_current.before_reset ||
           (l2_current.issued <= switch_cycle + 2 && cycle > switch_cycle)))
       l2_late_sent++;

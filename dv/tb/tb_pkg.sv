@@ -38,6 +38,12 @@ package tb_pkg;
     input int d,
     input int strict_stride
   );
+  import "DPI-C" function void mpf_model_limits(input int k_max);
+  import "DPI-C" function int mpf_model_chase_take(
+    output longint va,
+    output int kind,
+    output int pf_id
+  );
   import "DPI-C" function void mpf_model_context(
     input int asid,
     input int xlat_en

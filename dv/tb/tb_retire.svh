@@ -154,6 +154,7 @@ function automatic void drive_retire(bit in_reset);
     end
   end
   mpf_model_group_end();
+  need_collect();
 endfunction
 
 function automatic bit retire_idle();

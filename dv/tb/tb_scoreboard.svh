@@ -42,6 +42,7 @@ function automatic void sb_reset();
   l2_mark_reset();
   tlb_mark_reset();
   mpf_model_reset();
+  need_abandon(1'b1);
 endfunction
 
 function automatic void sb_context_event();
@@ -50,6 +51,7 @@ function automatic void sb_context_event();
   while (filter_history.size() > FilterWindow) void'(filter_history.pop_front());
   walk_live = '{default: 0};
   ctx_events++;
+  need_abandon(switch_cycle == cycle);
 endfunction
 
 function automatic bit in_switch_window(int slack);
@@ -326,6 +328,8 @@ task automatic check_end(bit exact_training = 1'b1);
          missing,
          optional
          ));
+
+  need_check();
 
   begin
     string list = "";

@@ -29,6 +29,7 @@ task automatic configure(int ctrl, int d = 4, int k_max = 16, int hop_limit = 8,
   apb_write_ok(`MPF_REG_CTRL, 32'(ctrl));
   apb_write_ok(`MPF_REG_LIMITS, 32'((hop_limit << 16) | (d << 8) | k_max));
   mpf_model_config(ctrl, d, int'(strict_stride));
+  mpf_model_limits(k_max);
 endtask
 
 function automatic void map_region(int asid, longint unsigned va, longint unsigned bytes,
@@ -1130,10 +1131,12 @@ task automatic test_trace(string name);
     return;
   end
   map_trace_pages(1);
+  trace_chase_prepare(name);
   watchdog_limit = 20000;
   check_end(1'b0);
   $display("MEASURE trace %s: %0d instructions, %0d user loads, %0d requests", name, insns_driven,
            user_loads_driven, issued[0] + issued[1] + issued[2]);
+  trace_chase_finish(name);
 endtask
 
 task automatic test_smoke();

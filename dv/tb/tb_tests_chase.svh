@@ -29,10 +29,142 @@ task automatic test_timing(string name);
     return;
   end
   map_trace_pages(1);
+  trace_chase_prepare(name);
   watchdog_limit = 20000;
   check_end(1'b0);
   timing_measure(name);
+  trace_chase_finish(name);
 endtask
+
+// list walks: list A, then list B with the same code
+
+localparam longint unsigned ListBBase = PoolBase + 64'h0010_0000;
+localparam int ListSwitchNodes = 100;
+localparam int ListSwitchSteps = 60;
+
+function automatic int lines_read(longint unsigned nodes[$], int first, int count);
+  bit read_line[longint];
+  int hits = 0;
+  foreach (vread_lines[i]) read_line[vread_lines[i]] = 1'b1;
+  for (int i = first; i < first + count && i < nodes.size(); i++)
+  if (read_line.exists(longint'(nodes[i] >> 6))) hits++;
+  return hits;
+endfunction
+
+task automatic test_list_switch();
+  longint unsigned list_a[$];
+  longint unsigned list_b[$];
+  int read_a, read_b;
+  start();
+  configure(CtrlAll, 4, 1);
+  list_build(1, ListSwitchNodes, 1'b0);
+  list_a = list_node;
+  list_walk(1, ListSwitchSteps, 150);
+  list_build(1, ListSwitchNodes, 1'b0, ListBBase);
+  list_b = list_node;
+  list_walk(1, ListSwitchSteps, 150);
+  vread_lines.delete();
+  wait_retired();
+  check_end();
+
+  // the first two nodes of each walk come before the self-link predicts for it
+  read_a = lines_read(list_a, 2, ListSwitchSteps - 2);
+  read_b = lines_read(list_b, 2, ListSwitchSteps - 2);
+  $display("MEASURE %s: value reads of walked nodes 2 to %0d, list A %0d, list B %0d", test_name,
+           ListSwitchSteps - 1, read_a, read_b);
+  expect_ge("list A nodes value-read", read_a, ListSwitchSteps - 2 - 4);
+  expect_ge("list B nodes value-read", read_b, ListSwitchSteps - 2 - 4);
+  expect_le("list A nodes past the walk value-read", lines_read(
+            list_a, ListSwitchSteps + 1 + `MPF_HOP_MAX, ListSwitchNodes), 0);
+endtask
+
+// stride change under run-ahead with K held at 1
+
+localparam int StrideOld = 64;
+localparam int StrideNew = 192;
+localparam int StrideSteps = 100;
+localparam int StrideFollowOps = 4;
+
+task automatic test_stride_change();
+  longint unsigned producer_va[$];
+  bit read_line[longint];
+  int on_new = 0;
+  int on_old = 0;
+  int span = 4096;
+  longint unsigned va = IndexBase;
+  start();
+  configure(CtrlAll, 4, 1);
+  map_region(1, IndexBase, longint'(StrideSteps) * (StrideOld + StrideNew) + 8192);
+  map_region(1, TargetBase, longint'(span) * 8 + 4096);
+  push_insn(CodeBase - 8, op_lui(10, 0));
+  push_insn(CodeBase - 4, op_lui(11, 0));
+  for (int i = 0; i < 2 * StrideSteps + 1; i++) begin
+    producer_va.push_back(va);
+    poke(1, va, longint'(rnd(span)));
+    va += i < StrideSteps ? StrideOld : StrideNew;
+  end
+  for (int i = 0; i < 2 * StrideSteps; i++) begin
+    index_iteration(1, CodeBase, producer_va[i], TargetBase, 3);
+    push_idle(60);
+  end
+  vread_lines.delete();
+  wait_retired();
+  check_end();
+
+  // producer_va[StrideSteps + 1] is the first instance reached by the new stride
+  foreach (vread_lines[i]) read_line[vread_lines[i]] = 1'b1;
+  for (int i = StrideSteps + 1 + StrideFollowOps; i < 2 * StrideSteps; i++) begin
+    if (read_line.exists(longint'((producer_va[i] + StrideNew) >> 6))) on_new++;
+    if (read_line.exists(longint'((producer_va[i] + StrideOld) >> 6))) on_old++;
+  end
+  $display(
+      "MEASURE %s: from op %0d after the change, run-ahead reads at the new stride %0d of %0d, at the old stride %0d",
+      test_name, StrideFollowOps, on_new, StrideSteps - 1 - StrideFollowOps, on_old);
+  expect_ge("run-ahead reads at the new stride", on_new, StrideSteps - 1 - StrideFollowOps);
+  expect_eq("run-ahead reads at the old stride", on_old, 0);
+endtask
+
+// cyclic-lists trace: value reads must reach the 64- and 1,500-node lists while they are walked
+
+localparam int CyclicWalkSteps = 2500;
+localparam int CyclicLists = 5;
+longint cyclic_walk_start[CyclicLists];
+bit cyclic_walk_line[CyclicLists][longint];
+
+function automatic void trace_chase_prepare(string name);
+  int walk_step = 0;
+  bit [31:0] producer = op_ld(10, 10, 0);
+  if (name != "cyclic_lists") return;
+  foreach (cyclic_walk_line[list]) cyclic_walk_line[list].delete();
+  foreach (ret_q[i]) begin
+    int list;
+    if (ret_q[i].kind != ItemInsn || ret_q[i].insn != producer) continue;
+    list = walk_step++ / CyclicWalkSteps;
+    if (list >= CyclicLists) break;
+    if (walk_step % CyclicWalkSteps == 1) cyclic_walk_start[list] = longint'(i);
+    cyclic_walk_line[list][physical_line(ret_q[i].va)] = 1'b1;
+  end
+endfunction
+
+function automatic void trace_chase_finish(string name);
+  bit counted[CyclicLists][longint];
+  int read[CyclicLists] = '{default: 0};
+  if (name != "cyclic_lists") return;
+  foreach (vread_log_line[i]) begin
+    int list = -1;
+    longint line = vread_log_line[i];
+    for (int k = 0; k < CyclicLists; k++) if (vread_log_insns[i] >= cyclic_walk_start[k]) list = k;
+    if (list < 0 || !cyclic_walk_line[list].exists(line) || counted[list].exists(line)) continue;
+    counted[list][line] = 1'b1;
+    read[list]++;
+  end
+  $display(
+      "MEASURE trace %s: node lines value-read while walked, 64-node list %0d of %0d, 1,500-node list %0d of %0d",
+      name, read[3], cyclic_walk_line[3].num(), read[4], cyclic_walk_line[4].num());
+  // a quarter, because the producer can outrun the chase in the back-to-back replay
+  expect_ge("node lines of the 64-node list value-read", read[3], cyclic_walk_line[3].num() / 4);
+  expect_ge("node lines of the 1,500-node list value-read", read[4], cyclic_walk_line[4].num() / 4);
+endfunction
 
 string chase_test_names[$] = '{"list_switch", "stride_change"};
 
@@ -44,5 +176,17 @@ endfunction
 initial begin
   wait (selected == 102);
   test_timing(test_name.substr(7, test_name.len() - 1));
+  finish_test();
+end
+
+initial begin
+  wait (selected == 200);
+  test_list_switch();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 201);
+  test_stride_change();
   finish_test();
 end

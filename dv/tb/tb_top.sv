@@ -178,6 +178,7 @@ module tb_top;
   `include "tb_apb.svh"
   `include "tb_feedback.svh"
   `include "tb_scoreboard.svh"
+  `include "tb_chase_check.svh"
   `include "tb_tests.svh"
   `include "tb_tests_chase.svh"
   `include "tb_cover.svh"

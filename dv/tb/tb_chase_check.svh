@@ -1,0 +1,195 @@
+// chase needs: every hop read and every run-ahead read and consumer prefetch the model computes
+
+localparam int NeedHopRead = 0;
+localparam int NeedRunaheadRead = 1;
+localparam int NeedRunaheadConsumer = 2;
+localparam int NeedReadWindow = 2 * `MPF_CHASE_TIMEOUT;
+localparam int NeedConsumerWindow = 3 * `MPF_CHASE_TIMEOUT;
+localparam int NeedLookback = 4096;
+localparam int ValueBufferLines = 4;
+
+typedef struct {
+  int kind;
+  longint line;
+  longint unsigned va;
+  longint start;
+  longint deadline;
+} chase_need_t;
+
+chase_need_t need_open_read[$];
+chase_need_t need_open_consumer[$];
+longint need_total[3];
+longint need_before[3];
+longint need_issued[3];
+longint need_unmet[3];
+longint need_dropped_open = 0;
+longint need_last_read[longint];
+longint need_last_pf_l2[longint];
+longint returned_lines[$];
+string need_name[3] = '{"hop read", "run-ahead read", "run-ahead consumer"};
+
+// value reads with the count of instructions retired when each was sent
+longint vread_log_line[$];
+longint vread_log_insns[$];
+
+function automatic void need_reset();
+  need_open_read.delete();
+  need_open_consumer.delete();
+  need_last_read.delete();
+  need_last_pf_l2.delete();
+  returned_lines.delete();
+  vread_log_line.delete();
+  vread_log_insns.delete();
+  need_total = '{default: 0};
+  need_before = '{default: 0};
+  need_issued = '{default: 0};
+  need_unmet = '{default: 0};
+  need_dropped_open = 0;
+endfunction
+
+// a context switch, flush or reset drops the chase state the needs came from, so open needs
+// are set aside and reported
+function automatic void need_abandon(bit clear_buffer);
+  need_dropped_open += need_open_read.size() + need_open_consumer.size();
+  need_open_read.delete();
+  need_open_consumer.delete();
+  if (clear_buffer) returned_lines.delete();
+endfunction
+
+function automatic void need_returned(longint line);
+  returned_lines.push_back(line);
+  while (returned_lines.size() > ValueBufferLines) void'(returned_lines.pop_front());
+endfunction
+
+function automatic void need_request(bit [1:0] req_type, bit [49:0] line);
+  if (req_type == `MPF_REQ_VREAD) begin
+    need_last_read[longint'(line)] = cycle;
+    vread_log_line.push_back(longint'(line));
+    vread_log_insns.push_back(insns_driven);
+  end else if (req_type == `MPF_REQ_PF_L2) need_last_pf_l2[longint'(line)] = cycle;
+endfunction
+
+function automatic longint need_seen(int kind, longint line);
+  if (kind == NeedRunaheadConsumer)
+    return need_last_pf_l2.exists(line) ? need_last_pf_l2[line] : -1;
+  return need_last_read.exists(line) ? need_last_read[line] : -1;
+endfunction
+
+// A need is met at once when its line is in the filter window or the value buffer, because
+// a request for it would then be dropped or served without a transfer, or when a request of
+// its kind went out within the lookback, because a chase may run ahead of its producer.
+function automatic bit need_met_before(int kind, longint line);
+  longint seen = need_seen(kind, line);
+  if (seen >= 0 && seen >= cycle - NeedLookback) return 1'b1;
+  foreach (filter_history[i]) if (filter_history[i] == line) return 1'b1;
+  foreach (returned_lines[i]) if (returned_lines[i] == line) return 1'b1;
+  return 1'b0;
+endfunction
+
+function automatic void need_close(chase_need_t need);
+  if (need_seen(need.kind, need.line) >= need.start) begin
+    need_issued[need.kind]++;
+  end else begin
+    need_unmet[need.kind]++;
+    if (verbose || need_unmet[need.kind] <= 5)
+      $display(
+          "NOTE @%0d %s: %s for va 0x%0h from cycle %0d not issued",
+          cycle,
+          test_name,
+          need_name[need.kind],
+          need.va,
+          need.start
+      );
+  end
+endfunction
+
+function automatic void need_collect();
+  longint va;
+  int kind, pf_id;
+  while (mpf_model_chase_take(
+      va, kind, pf_id
+  ) != 0) begin
+    chase_need_t need;
+    longint line = physical_line(longint'(va));
+    need_total[kind]++;
+    if (line < 0 || need_met_before(kind, line)) begin
+      need_before[kind]++;
+      continue;
+    end
+    need.kind = kind;
+    need.line = line;
+    need.va = va;
+    need.start = cycle;
+    need.deadline = cycle + (kind == NeedRunaheadConsumer ? NeedConsumerWindow : NeedReadWindow);
+    if (kind == NeedRunaheadConsumer) need_open_consumer.push_back(need);
+    else need_open_read.push_back(need);
+  end
+endfunction
+
+// each queue holds one window, so its deadlines rise from the front
+function automatic void need_expire(bit all);
+  while (need_open_read.size() > 0 && (all || need_open_read[0].deadline <= cycle))
+  need_close(need_open_read.pop_front());
+  while (need_open_consumer.size() > 0 && (all || need_open_consumer[0].deadline <= cycle))
+  need_close(need_open_consumer.pop_front());
+endfunction
+
+// Counted endings that can leave a need unmet: drops that depend on queue, table or channel
+// state, a read that timed out or was answered with an error, and a hop chase overtaken by
+// its producer.
+function automatic longint need_excuses();
+  int reasons[15] = '{
+      `MPF_CNT_DROP_CHASE_FULL,
+      `MPF_CNT_DROP_QUEUE_VREAD,
+      `MPF_CNT_DROP_QUEUE_CHASE,
+      `MPF_CNT_DROP_STALE,
+      `MPF_CNT_DROP_DISABLED,
+      `MPF_CNT_DROP_MISSQ,
+      `MPF_CNT_DROP_FILTER,
+      `MPF_CNT_DROP_L2_ERR,
+      `MPF_CNT_DROP_TIMEOUT,
+      `MPF_CNT_DROP_TLB_STALE,
+      `MPF_CNT_DROP_WITHDRAW,
+      `MPF_CNT_DROP_ORT_FULL,
+      `MPF_CNT_DROP_CHASE_EVT,
+      `MPF_CNT_DROP_VBUF_FULL,
+      `MPF_CNT_CHASE_OFFWALK
+  };
+  longint total = 0;
+  foreach (reasons[i]) total += counter_value[reasons[i]];
+  return total;
+endfunction
+
+function automatic longint need_unmet_total();
+  return need_unmet[0] + need_unmet[1] + need_unmet[2];
+endfunction
+
+function automatic void need_check();
+  longint excuses;
+  need_collect();
+  need_expire(1'b1);
+  excuses = need_excuses();
+  for (int k = 0; k < 3; k++)
+  if (need_total[k] > 0)
+    $display(
+        "RESULT %s: %s needs %0d, met before %0d, issued %0d, unmet %0d",
+        test_name,
+        need_name[k],
+        need_total[k],
+        need_before[k],
+        need_issued[k],
+        need_unmet[k]
+    );
+  if (need_dropped_open > 0)
+    $display(
+        "RESULT %s: %0d open needs set aside at switches, flushes and resets",
+        test_name,
+        need_dropped_open
+    );
+  if (need_unmet_total() > excuses)
+    fail($sformatf(
+         "%0d chase needs neither issued nor matched to a counted ending (%0d counted)",
+         need_unmet_total(),
+         excuses
+         ));
+endfunction
