@@ -96,11 +96,10 @@ Design
        the rest of the run. ``list_switch`` reads 26 of the 58 list B nodes
        and 31 list A nodes the producer never reaches.
        ``trace_cyclic_lists`` issues one value read in 25,000 loads and none
-       on the 64- and 1,500-node lists. The chase-need check fails on
-       ``kernel_list`` (11,538 of 12,280 hop reads unmet), ``kernel_hash``,
-       ``trace_null_lists``, ``trace_noncanonical``, ``trace_supervisor`` and
-       ``withdraw`` for the same reason. These tests are kept out of the
-       verdict until the walk-following chase is in.
+       on the 64- and 1,500-node lists (10,000 hop reads unmet). The
+       chase-need check fails on ``trace_supervisor`` (515 hop reads unmet
+       against 26 counted endings) for the same reason. These tests are kept
+       out of the verdict until the walk-following chase is in.
    * - Held chase entry
      - A chase entry that times out with its read still outstanding is not
        reused until that read is answered. If another unit broke the
@@ -145,6 +144,16 @@ Verification
        above 1 and direct candidates of run-ahead ops are still only
        allowed. The need check is an aggregate, so one counted ending can
        excuse a need of another chase.
+   * - ``timing_stride`` fails
+     - In the memory-timing replay of the dense stride kernel
+       (``make test-timing-stride``), 8,158 expected stride candidates are
+       neither issued nor dropped against 8,157 counted drops. The
+       back-to-back replay of the same trace passes. Whether the RTL loses
+       one candidate without a count or the model's stride expectation is
+       wrong under this retire timing has not been found.
+   * - Timing tests outside CI
+     - The ``timing_*`` tests take about a minute each and are run by
+       ``make timing-summary``, not by ``make test-top``.
    * - ``mpf_req`` unit paths
      - ``mpf_req`` has no testbench of its own. Prefetch-to-L1 through it, a
        translated value read waiting on an outstanding read of its line, the

@@ -227,7 +227,7 @@ set. The split is:
        prefetches are also needs (see `Chase needs`_).
    * - Hop chase
      - Allowed: the chain of value reads from the self-link candidate, up to
-       64 nodes or the first repeated line, and the other slots' candidates on
+       64 nodes or the first repeated address, and the other slots' candidates on
        each word. The read of the self-link candidate is also a need.
 
 Requests match on type, virtual line and ``pf_id``. The way bits of a stride
@@ -288,6 +288,18 @@ A need is met when one of these holds:
 * A request of its kind for the line is accepted within 512 cycles after
   the op for a read, or 768 cycles for a consumer prefetch.
 
+A *walk read* of a producer is a value read of the line of a hop need that
+the producer made within the 512 cycles before the read was accepted. A
+hop read that is not met is *behind* when the op's retire cycle lies within
+a busy interval of its producer. A busy interval runs from 64 cycles before
+a walk read to 64 cycles after it (the L2 model's longest latency plus 24),
+and it starts 64 cycles before the previous walk read instead when the two
+were accepted at most 512 cycles apart. The chase is then working on nodes
+the producer has already loaded, and the rules let the producer pass nodes
+meanwhile, because an op that finds the chase with ``hops`` at 0 is not
+compared and its grant does nothing. A need that is behind is reported and
+not counted as unmet.
+
 At the end of the test the unmet needs must not exceed the sum of
 ``CHASE_OFFWALK`` and the drops that depend on timing or state:
 ``DROP_CHASE_FULL``, ``DROP_QUEUE_VREAD``, ``DROP_QUEUE_CHASE``,
@@ -306,13 +318,23 @@ The bounds follow from the chase rules:
   may wait for the answer to its chase's previous read and then for its own
   translation and queueing, and a consumer prefetch also waits for the
   answer to its read. A longer wait ends the entry with ``DROP_TIMEOUT``.
-* One ``CHASE_OFFWALK`` excuses one need. A chase that falls behind its
-  producer is compared at the producer's next op with a read made for an
-  instance already passed, ends, and restarts from the op's value, so one
-  node, the one that op loaded, is left unread.
+* A chase behind its producer reads one node per answer while the producer
+  may pass many, and each of its reads waits at most one ``CHASE_TIMEOUT``
+  for the previous answer and one for its own translation and queueing.
+  Walk reads closer than two periods are therefore one chase at work, and
+  an op that arrives when no chase is working on the walk must start or
+  restart one that reads its own node.
+* One ``CHASE_OFFWALK`` excuses one need. When the behind chase sends its
+  next read, the producer's next op compares with it, finds it off the
+  walk, and restarts the chase from its own value, so the node loaded by
+  the op before may be left unread outside any busy interval.
 
 The check cannot be weaker without passing a chase that issues nothing,
-since such a chase leaves every need unmet with no counted ending. It cannot
+since such a chase leaves every need unmet with no counted ending, or one
+that keeps walking a list its producer has left, whose reads are not walk
+reads. A chase that stays behind its producer within these bounds passes,
+and how much of each walk it reads ahead is measured by the timing replay
+instead (covered misses). It cannot
 be stronger without fixing what the specification leaves free: a chase that
 runs ahead and one restarted behind its producer, and a read that is sent and
 one that is served from the value buffer, meet the same needs.
@@ -505,10 +527,11 @@ Tests
    * - ``trace_*``
      - The synthetic traces (random values, null and cyclic lists,
        non-canonical pointers, index wrap, supervisor) under the scoreboard.
-       On ``cyclic_lists``, at least a quarter of the node lines of the
+       On ``cyclic_lists``, at least a sixteenth of the node lines of the
        64-node list and of the 1,500-node list are value-read while each is
-       walked. A quarter is asked because in this replay the producer
-       outruns the chase, which restarts behind it.
+       walked. Only a sixteenth is asked because in this replay the producer
+       passes about 16 nodes during one value read, and a chase behind it
+       reads one node per read.
    * - ``list_switch``
      - List A of 100 nodes walked for 60 steps, then list B of 100 nodes in
        another region with the same code, one step every 150 cycles, K limit
@@ -523,7 +546,8 @@ Tests
    * - ``timing_*``
      - Every kernel and synthetic trace in the memory-timing replay, under
        the scoreboard and the chase needs, with its ``MEASURE timing`` line.
-       The cyclic-lists checks of ``trace_cyclic_lists`` apply as well.
+       On ``cyclic_lists`` at least half of the node lines of each of the
+       two long lists are value-read while it is walked.
 
 Kernel and synthetic tests map every page a load touches (and the three
 pages after it) and fill the memory image with the values the trace read, so

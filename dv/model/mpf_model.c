@@ -459,10 +459,10 @@ static int need_address_ok(i128 va, int read, int funct3) {
 
 static int need_enabled(void) { return (m.ctrl & 1) && m.xlat_en; }
 
-static void need_hop(const link_entry_t *e, int self, const record_t *r) {
+static void need_hop(int index, const link_entry_t *e, int self, const record_t *r) {
   const slot_t *s = &e->slot[self];
   i128 next = (i128)alpha_of[best_alpha(s)] * (int64_t)r->value + s->beta[best_alpha(s)];
-  if (need_enabled() && need_address_ok(next, 1, r->funct3)) need_push(NEED_HOP_READ, (uint64_t)next, 0);
+  if (need_enabled() && need_address_ok(next, 1, r->funct3)) need_push(NEED_HOP_READ, (uint64_t)next, index);
 }
 
 static void need_runahead(int index, const link_entry_t *e, const int *pred, const record_t *r, int64_t stride) {
@@ -498,8 +498,8 @@ static void allow_hop_chain(int index, const link_entry_t *e, const int *pred, i
   uint64_t va = start;
   for (int hop = 0; hop < HOP_CHAIN_MAX; hop++) {
     for (int i = 0; i < hop; i++)
-      if (seen[i] == va >> 6) return;
-    seen[hop] = va >> 6;
+      if (seen[i] == va) return;
+    seen[hop] = va;
     allow_cand(REQ_VREAD, va, 0);
     uint64_t value;
     if (!env_load_value(m.asid, va, funct3, &value)) return;
@@ -636,7 +636,7 @@ static void link_op(const record_t *r, const verdict_t *v) {
     i128 start = (i128)alpha_of[best_alpha(s)] * (int64_t)r->value + s->beta[best_alpha(s)];
     if (fits64(start)) allow_hop_chain(index, e, pred, self, (uint64_t)start, r->funct3);
     m.optional += 4 * 16;
-    if (!v->conf) need_hop(e, self, r);
+    if (!v->conf) need_hop(index, e, self, r);
   }
   if (v->conf) stride_notice(r, v, runahead, v->sure);
 

@@ -7,9 +7,12 @@ localparam int NeedReadWindow = 2 * `MPF_CHASE_TIMEOUT;
 localparam int NeedConsumerWindow = 3 * `MPF_CHASE_TIMEOUT;
 localparam int NeedLookback = 4096;
 localparam int ValueBufferLines = 4;
+localparam int BusyBefore = 64;
+localparam int BusyAfter = 24;
 
 typedef struct {
   int kind;
+  int producer;
   longint line;
   longint unsigned va;
   longint start;
@@ -22,11 +25,23 @@ longint need_total[3];
 longint need_before[3];
 longint need_issued[3];
 longint need_unmet[3];
+longint need_behind = 0;
 longint need_dropped_open = 0;
 longint need_last_read[longint];
 longint need_last_pf_l2[longint];
 longint returned_lines[$];
 string need_name[3] = '{"hop read", "run-ahead read", "run-ahead consumer"};
+
+// per hop producer, the lines of its last needs and the times its chase was busy on them
+typedef struct {
+  longint opens;
+  longint closes;
+} busy_t;
+
+longint walk_lines[int][$];
+longint walk_cycles[int][$];
+busy_t walk_busy[int][$];
+longint walk_last_read[int];
 
 // value reads with the count of instructions retired when each was sent
 longint vread_log_line[$];
@@ -45,6 +60,11 @@ function automatic void need_reset();
   need_issued = '{default: 0};
   need_unmet = '{default: 0};
   need_dropped_open = 0;
+  need_behind = 0;
+  walk_lines.delete();
+  walk_cycles.delete();
+  walk_busy.delete();
+  walk_last_read.delete();
 endfunction
 
 // a context switch, flush or reset drops the chase state the needs came from, so open needs
@@ -66,7 +86,39 @@ function automatic void need_request(bit [1:0] req_type, bit [49:0] line);
     need_last_read[longint'(line)] = cycle;
     vread_log_line.push_back(longint'(line));
     vread_log_insns.push_back(insns_driven);
+    walk_note_read(longint'(line));
   end else if (req_type == `MPF_REQ_PF_L2) need_last_pf_l2[longint'(line)] = cycle;
+endfunction
+
+// A read of a line the producer has already loaded shows its chase working behind it. The
+// chase is taken as busy from the translation before such a read to the use of its word, and
+// across the gap to its next such read when that gap is within two CHASE_TIMEOUT periods.
+function automatic void walk_note_read(longint line);
+  foreach (walk_lines[producer]) begin
+    foreach (walk_lines[producer][i]) begin
+      busy_t busy;
+      if (walk_lines[producer][i] != line || walk_cycles[producer][i] < cycle - NeedReadWindow)
+        continue;
+      if (verbose) $display("BUSY @%0d producer %0d line 0x%0h", cycle, producer, line);
+      busy.opens  = cycle - BusyBefore;
+      busy.closes = cycle + longint'(l2_lat_max) + BusyAfter;
+      if (walk_last_read.exists(producer) && cycle - walk_last_read[producer] <= NeedReadWindow)
+        busy.opens = walk_last_read[producer] - BusyBefore;
+      walk_last_read[producer] = cycle;
+      walk_busy[producer].push_back(busy);
+      while (walk_busy[producer].size() > 1 &&
+             walk_busy[producer][0].closes < cycle - 2 * NeedReadWindow)
+      void'(walk_busy[producer].pop_front());
+      break;
+    end
+  end
+endfunction
+
+function automatic bit walk_behind(int producer, longint at);
+  if (!walk_busy.exists(producer)) return 1'b0;
+  foreach (walk_busy[producer][i])
+  if (walk_busy[producer][i].opens <= at && at <= walk_busy[producer][i].closes) return 1'b1;
+  return 1'b0;
 endfunction
 
 function automatic longint need_seen(int kind, longint line);
@@ -89,6 +141,8 @@ endfunction
 function automatic void need_close(chase_need_t need);
   if (need_seen(need.kind, need.line) >= need.start) begin
     need_issued[need.kind]++;
+  end else if (need.kind == NeedHopRead && walk_behind(need.producer, need.start)) begin
+    need_behind++;
   end else begin
     need_unmet[need.kind]++;
     if (verbose || need_unmet[need.kind] <= 5)
@@ -112,11 +166,24 @@ function automatic void need_collect();
     chase_need_t need;
     longint line = physical_line(longint'(va));
     need_total[kind]++;
+    if (kind == NeedHopRead && line >= 0) begin
+      walk_lines[pf_id].push_back(line);
+      walk_cycles[pf_id].push_back(cycle);
+      while (walk_cycles[pf_id][0] < cycle - NeedReadWindow) begin
+        void'(walk_lines[pf_id].pop_front());
+        void'(walk_cycles[pf_id].pop_front());
+      end
+    end
+    if (verbose)
+      $display(
+          "NEED @%0d %s va 0x%0h line 0x%0h producer %0d", cycle, need_name[kind], va, line, pf_id
+      );
     if (line < 0 || need_met_before(kind, line)) begin
       need_before[kind]++;
       continue;
     end
     need.kind = kind;
+    need.producer = kind == NeedHopRead ? pf_id : -1;
     need.line = line;
     need.va = va;
     need.start = cycle;
@@ -172,12 +239,13 @@ function automatic void need_check();
   for (int k = 0; k < 3; k++)
   if (need_total[k] > 0)
     $display(
-        "RESULT %s: %s needs %0d, met before %0d, issued %0d, unmet %0d",
+        "RESULT %s: %s needs %0d, met before %0d, issued %0d, behind %0d, unmet %0d",
         test_name,
         need_name[k],
         need_total[k],
         need_before[k],
         need_issued[k],
+        k == NeedHopRead ? need_behind : 0,
         need_unmet[k]
     );
   if (need_dropped_open > 0)

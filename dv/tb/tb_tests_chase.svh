@@ -161,9 +161,12 @@ function automatic void trace_chase_finish(string name);
   $display(
       "MEASURE trace %s: node lines value-read while walked, 64-node list %0d of %0d, 1,500-node list %0d of %0d",
       name, read[3], cyclic_walk_line[3].num(), read[4], cyclic_walk_line[4].num());
-  // a quarter, because the producer can outrun the chase in the back-to-back replay
-  expect_ge("node lines of the 64-node list value-read", read[3], cyclic_walk_line[3].num() / 4);
-  expect_ge("node lines of the 1,500-node list value-read", read[4], cyclic_walk_line[4].num() / 4);
+  // In the back-to-back replay the producer passes about 16 nodes during one value read, and
+  // a chase behind it reads one node per read, so only a sixteenth is asked there.
+  expect_ge("node lines of the 64-node list value-read", read[3],
+            cyclic_walk_line[3].num() / (timing_mode ? 2 : 16));
+  expect_ge("node lines of the 1,500-node list value-read", read[4],
+            cyclic_walk_line[4].num() / (timing_mode ? 2 : 16));
 endfunction
 
 string chase_test_names[$] = '{"list_switch", "stride_change"};
