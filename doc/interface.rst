@@ -351,32 +351,63 @@ Prediction rules
 Stride table
 ~~~~~~~~~~~~
 
-The stride table has 256 entries, 64 sets of 4 ways, each with a 10-bit tag,
-the last VA (bits 47:0), a 24-bit signed stride and a 2-bit confidence ``Q``.
-Training runs in a 16-entry cache of recently used entries in front of the
-table. For a record with address ``a`` that finds its entry, ``S = a - last``.
-A difference outside the 24-bit signed range is a mismatch, and such a
-difference is stored saturated (``0x7fffff`` or ``0x800000``), so it never
-matches later.
+The stride table has 256 entries, 64 sets of 4 ways, indexed by the PC hash.
+An entry holds a 10-bit tag, the last VA (bits 47:0), a 24-bit signed stride,
+a 2-bit confidence ``Q``, a run-ahead flag and the state of its last target
+(an eligible bit and the distance ``D`` it used). Every record looks up the
+entry of its PC in the whole table and trains it. No record is dropped, at
+any rate up to two records per cycle and for any mix of PCs. Records are
+applied in retire order, lane 0 before lane 1 within a cycle, and a record
+sees the updates of every older record, including the other lane of its
+cycle.
 
-* Match (``S == stride``): ``Q`` increments, saturating at 3.
-* Mismatch: ``Q`` decrements, saturating at 0, and ``stride = S`` unless ``Q``
-  was 3 before the update.
-* ``last = a`` in both cases.
+For a record with address ``a`` that finds its entry (a *hit*), the
+difference is ``S = (a[47:0] - last) mod 2^48``, read as a signed 48-bit
+number. ``S`` is in range when ``-2^23 <= S < 2^23``, and it *matches* when
+it is in range and equals the stride.
 
-A record that misses the cache allocates or refills its entry (a new entry has
-``Q = 0`` and stride 0) and is not stride-confident. A record is
-*stride-confident* when it hit, ``Q`` was 2 or 3 before the update, ``S``
-matched and the stride is non-zero. Two records of one PC in one cycle are
-applied in order.
+* Match: ``Q`` increments, saturating at 3.
+* Mismatch: ``Q`` decrements, saturating at 0, and the stride takes ``S``
+  unless ``Q`` was 3 before the update. An ``S`` out of range is stored
+  saturated (``0x7fffff`` when positive, ``0x800000`` when negative). A later
+  in-range difference of exactly that value matches it.
+* ``last = a[47:0]`` in both cases.
 
-A stride-confident load that is not being run ahead produces one prefetch to
-the L2 at ``a + D * stride``, with ``D`` from ``LIMITS.D`` clamped by the
-accuracy monitor, and only when that line differs from the line produced for
-the previous instance of the load. The last line is kept with the entry in the training
-cache, so an entry evicted and refilled may repeat its line once (the filter
-then drops it). ``CTRL.STRIDE_EN`` gates stride candidates at the checks
-only, so training and verdicts go on while it is clear.
+A record that finds no entry (a *miss*) allocates one. The way taken is the
+lowest-numbered invalid way of the set, or else the least recently used way.
+The new entry has the record's tag, ``last = a[47:0]``, stride 0, ``Q = 0``,
+the run-ahead flag clear and the eligible bit clear. Every record, hit or
+miss, makes its way the most recently used of its set. Reset invalidates
+every entry and sets the recency order of each set to ways 0, 1, 2, 3 from
+least to most recent. A context switch keeps the table.
+
+A record is *stride-confident* when it hit, ``Q`` was 2 or 3 before the
+update, ``S`` matched and the stride is non-zero. Its verdict (confident, and
+the stride before the update, or 0 on a miss) reaches the link table two
+cycles after the record, for every record.
+
+A stride-confident record whose entry has the run-ahead flag clear is
+*eligible*, and its target is ``T = a + D * stride``, computed at full width
+from the 64-bit ``a`` with ``D`` from ``LIMITS.D`` clamped by the accuracy
+monitor. An eligible record produces one prefetch to the L2 at ``T`` unless
+the previous record of the same entry was also eligible with the same ``D``
+and ``T[63:6]`` equals ``(a + (D - 1) * stride)[63:6]``, the line that the
+previous record targeted. Its ``pf_id`` is ``{1'b0, 3'b000, set, way}``. A
+``T`` that does not fit 64-bit signed is still produced and is dropped at
+the canonical check. Each record writes its own eligible bit and ``D`` into
+the entry, so a record that was not eligible (not confident, or run ahead)
+lets the next eligible record produce its target. ``CTRL.STRIDE_EN`` gates
+stride candidates at the checks only, so training and verdicts go on while
+it is clear.
+
+The run-ahead flag is set and cleared by the run-ahead notices of the link
+table (one per stride-confident producer op, ``on`` when the op allocated a
+run-ahead entry). A notice in cycle ``n`` is applied at the end of cycle
+``n + 1`` to the entry that holds its hash in the table written by records of
+cycle ``n - 2`` and older. A notice for a hash not found there is ignored.
+Records of cycle ``n + 1`` and older use the old flag, and records of cycle
+``n + 2`` and later the new one. When a record of cycle ``n - 1`` allocates
+the way that the notice found, the allocation wins and the flag is clear.
 
 Link table
 ~~~~~~~~~~
@@ -480,20 +511,65 @@ a producer instance retires while its own run-ahead read of that line is still
 waiting (the prefetch was late) or when a run-ahead read is dropped as a
 duplicate of a line already requested.
 
-A producer whose slot names its own hash is a *self-link*. A self-link
-producer that is not stride-confident starts a hop chase when
-``CTRL.HOP_EN`` is set and no chase is active for it: the chase reads the
-self-link candidate, then on each word sends the next hop's read first and
-the other slots' candidates after it, except those in the next read's line.
-A chase runs at most ``LIMITS.HOP_LIMIT`` hops ahead of the retiring producer
-and then parks with the next address unrequested. Each later op of the
-producer releases one hop.
+A run-ahead entry reads one value and ends, so it never carries a stride
+forward. When a stride-confident producer changes its stride or its base,
+the op that sees the change is not stride-confident and allocates nothing.
+Run-ahead reads at the new stride or base start with the first op that is
+stride-confident again. While the producer stays in the stride training
+cache, that op comes at most four ops after the change: the worst case is a
+base change at ``Q = 2``, which takes two mismatches and two matches before
+``Q`` is 2 again. Entries allocated before the change still make their one
+read each and end within the entry lifetime below.
+
+A producer whose slot names its own hash is a *self-link*. An op of a
+self-link producer that is not stride-confident, with ``CTRL.HOP_EN`` set,
+sends a hop allocation whose address is its self-link candidate, of kind
+GRANT when the link table sees a chase active for the producer. Either kind
+starts a hop chase unless a live hop chase already holds the producer's link
+index and context generation, in which case it does nothing. The chase reads the candidate, then on each word sends
+the next hop's read first and the other slots' candidates after it, except
+those in the next read's line. A chase runs at most ``LIMITS.HOP_LIMIT`` hops
+ahead of the retiring producer (a limit above 8 acts as 8) and then parks with
+the next address unrequested. Each later op of the producer releases one hop.
+
+A hop chase follows the producer's actual walk. It keeps ``hops``, the reads
+it has sent less the producer's later ops (never below 0), and the hashes of
+the VAs of its last eight reads. The hash of a VA is ``VA[15:0] ^ VA[31:16] ^
+VA[47:32]``, so two node VAs that differ only in bits 15:0, such as two nodes
+in one line, never share a hash. Every later op of the producer with ``hops``
+of 1 or more is compared, by the hash of the VA it loaded, with the chase's
+``hops``-th most recent read (the most recent one when ``hops`` is 1), which is
+the chase's address for that instance. The value of ``hops`` is taken before
+the op releases its hop. When the hashes differ the chase is off the walk. It
+ends (``CHASE_OFFWALK``) and stops holding the producer from the next cycle,
+so the op's own hop allocation or grant, which follows its probe by one
+cycle, starts a new chase from the op's value. An op with ``hops`` at 0 is
+not compared. A chase that has fallen behind its producer is therefore
+compared against a read made for an instance the producer has already passed,
+so it is restarted from the producer's position in the same way.
+
+A hop chase ends, with its last word's candidates still sent, in these cases:
+
+* The next hop's VA has the hash of one of the chase's last eight reads
+  (``CHASE_CYCLE``). A cycle of up to eight nodes ends after one pass.
+* It has sent 64 reads (``CHASE_LIFETIME``). No chase makes a 65th read, so a
+  cycle of any length ends within 64 hops, whether its nodes come from the
+  value buffer or the L2.
+
+Every chase entry, run-ahead or hop, ends within 4,096 cycles of its
+allocation (``CHASE_LIFETIME``). A free-running 6-bit count starts at 0 with
+reset and advances every cycle. Entry ``i`` ages by one in each cycle in which
+the count equals ``2 * i``, and it ends in the cycle in which it ages for the
+64th time. An entry that is in the middle of sending a read or processing a
+word when it is ended by an op or by its age finishes that step first, at
+most a few cycles later, and sends no further read.
 
 A value read that is dropped, answered with an error, or found in the filter
 ends its chain. This ends a null-terminated list at the null page and stops a
 cyclic list at the filter. A chase entry whose read has no answer within
 ``CHASE_TIMEOUT`` cycles, or that stays parked that long, is freed
-(``DROP_TIMEOUT``), and a late answer to it is discarded.
+(``DROP_TIMEOUT``), and a late answer to it is discarded. A chase that ends
+for one of the reasons above is counted under that reason only.
 
 Request path
 ------------
@@ -709,9 +785,8 @@ counter indices and offsets are in ``registers.rst``.
    * - ``DROP_LINK_QUEUE``
      - Link op queue full.
    * - ``DROP_STRIDE_QUEUE``
-     - A stride training record that misses the training cache when no miss
-       entry or no victim slot is free (``stride.rst`` gives the exact
-       condition).
+     - Never incremented. Every record trains its stride entry, so no
+       stride training record is dropped. The index is kept.
    * - ``DROP_CHASE_FULL``
      - Chase allocation with no free entry.
    * - ``DROP_QUEUE_VREAD``, ``_CHASE``, ``_DIRECT``, ``_STRIDE``
@@ -763,8 +838,8 @@ Numbers
    * - Context and TLB generation width
      - 4 bits each
      - ``MPF_GEN_W``, ``MPF_TGEN_W``
-   * - Stride table, training cache
-     - 64 x 4, 16
+   * - Stride table
+     - 64 x 4
      - ``MPF_STRIDE_*``
    * - Link table, banks, slots
      - 512, 2, 4
@@ -775,6 +850,9 @@ Numbers
    * - Chase entries, hop limit, ``CHASE_TIMEOUT``
      - 32, 8, 256 cycles
      - ``MPF_CHASE_*``, ``MPF_HOP_MAX``
+   * - Chase lifetime, reads per hop chase, walk history
+     - 4,096 cycles, 64, 8 reads
+     - ``MPF_CHASE_LIFE_*``, ``MPF_CHASE_HOP_LIFE``, ``MPF_CHASE_RING``
    * - Candidate queue, miss queue, walks
      - 4, 4, 2
      - ``MPF_CAND_QUEUE_DEPTH``, ``MPF_MISSQ_DEPTH``, ``MPF_WALKS``
@@ -792,7 +870,7 @@ Numbers
      - from ``s_ret_valid`` to ``m_l2_req_valid`` on a micro-TLB hit
 
 Every chase entry completes or is freed within ``CHASE_TIMEOUT`` cycles of its
-last read or park. The L2 value-read latency the tracker is sized for is 20
+last read or park, and within 4,096 cycles of its allocation. The L2 value-read latency the tracker is sized for is 20
 to 40 cycles.
 
 .. include:: registers.rst

@@ -33,10 +33,6 @@ Sign-off
        added. The second link stage (observation ranking into the 68-bit
        subtraction) is estimated at or just over 2.5 ns and is the most
        likely miss.
-   * - ``mpf_stride`` timing after the eight-entry miss file
-     - The install chain grew from 11 to 16 steps. It is estimated at about
-       2.1 ns and has not been synthesized since (the last measured figure,
-       +364 ps, is for the four-entry version).
    * - Layout not run
      - ``make pnr`` is written and has not been run, so no routed, hold or
        fast-corner figure exists, and the netlist has not been simulated
@@ -65,15 +61,11 @@ Design
 
    * - Item
      - Reason
-   * - Stride training cache of 16 entries
-     - A loop with more than 16 load PCs misses the training cache on every
-       record, so its loads get no stride verdict and no run-ahead. The 1R1W
-       stride RAM gives one refill and one write-back per cycle, which
-       sustained misses on both lanes exceed.
-   * - Stride miss file
-     - A fifth consecutive cycle in which both records miss on new PCs drops
-       a training record (``stride.rst`` gives the exact condition). No
-       kernel reaches it.
+   * - Stride table area
+     - The table is held in flops with two read and two write ports, so that
+       every record trains without a drop. ``mpf_stride`` has 261,142 cells
+       and 30,217.8 um2 (``make synth-unit UNIT=stride``), about 3.3 times
+       the area of the earlier version with a training cache and RAM macros.
    * - Micro-TLB not tagged with the ASID
      - The micro-TLB assumes the ASID changes only with a context switch
        event, as ``interface.rst`` requires of the core.
@@ -84,11 +76,6 @@ Design
      - Each link bank queues up to 8 flips toward the dependence table. A
        flip lost to a full queue is not counted, because no counter index
        was assigned to it.
-   * - Possible second hop chase
-     - An op of the same producer that reaches the last link stage within
-       about two cycles of a hop-allocating op does not yet see the chase as
-       active and could allocate a second hop entry for the producer. Found
-       by reading the code, not by a test.
    * - Hop chases leave the producer's walk
      - The chain tracker follows its own self-link chain from where it
        started, so a chase parked on one list keeps walking it after the
@@ -106,10 +93,18 @@ Design
        one-answer-per-read rule, the entry would stay out of use until the
        next context switch or reset.
    * - Short cyclic lists
-     - A cyclic list of four nodes or fewer is answered from the value
-       buffer, so the filter does not end its chase. The chase is still
-       bounded by the hop limit and the producer's ops, and no line is
-       requested twice.
+     - A chase on a cycle of up to eight nodes ends after one pass, and the
+       next op of a producer still walking the cycle starts a new chase. Such
+       a producer costs about one read per op, mostly value-buffer hits.
+   * - Chase behind its producer
+     - A chase that the producer overtakes is compared with a read made for
+       an instance already passed and is restarted at the producer's
+       position, counted as ``CHASE_OFFWALK`` (8 of them in
+       ``test-top-list_cyclic``).
+   * - Walk hash aliasing
+     - The walk and cycle checks compare 16-bit hashes. Two node VAs that
+       differ above bit 15 can share a hash, which ends a chase early as a
+       cycle or lets an off-walk op pass. The next op is checked again.
    * - Filter kept across a context switch
      - The first value read of a new context to a line the old context
        requested within the filter window is dropped as a duplicate and
@@ -132,6 +127,13 @@ Verification
 
    * - Item
      - Reason
+   * - ``test-top-withdraw`` fails
+     - The test expects one op with the L2 held to leave exactly one value
+       read in the output queue. When that op finds the hop chase off its
+       walk, the ended entry's read and the first read of the restarted
+       chase can both be queued, and
+       ``DROP_WITHDRAW`` (or ``DROP_TLB_STALE``) counts 2. The expectation
+       predates the walk check.
    * - Unit references written beside the RTL
      - The unit references of ``mpf_acc``, ``mpf_regs``, ``mpf_dep``,
        ``mpf_link``, ``mpf_stride`` and ``mpf_xlat`` were written by the
@@ -157,8 +159,8 @@ Verification
    * - ``mpf_req`` unit paths
      - ``mpf_req`` has no testbench of its own. Prefetch-to-L1 through it, a
        translated value read waiting on an outstanding read of its line, the
-       ``DROP_WITHDRAW`` count, all four value-buffer lines held, and
-       ``DROP_CHASE_EVT`` are not aimed at by any unit case.
+       ``DROP_WITHDRAW`` count and all four value-buffer lines held are not
+       aimed at by any unit case.
    * - Noise target missed on the ``rand_values`` trace
      - The noise target is met on the random-value test (``test-top-noise``,
        0 prefetches in 10,000 loads). On the ``rand_values`` trace, whose
