@@ -76,17 +76,6 @@ Design
      - Each link bank queues up to 8 flips toward the dependence table. A
        flip lost to a full queue is not counted, because no counter index
        was assigned to it.
-   * - Hop chases leave the producer's walk
-     - The chain tracker follows its own self-link chain from where it
-       started, so a chase parked on one list keeps walking it after the
-       producer moves to another, and a one-node cycle holds the chase for
-       the rest of the run. ``list_switch`` reads 26 of the 58 list B nodes
-       and 31 list A nodes the producer never reaches.
-       ``trace_cyclic_lists`` issues one value read in 25,000 loads and none
-       on the 64- and 1,500-node lists (10,000 hop reads unmet). The
-       chase-need check fails on ``trace_supervisor`` (515 hop reads unmet
-       against 26 counted endings) for the same reason. These tests are kept
-       out of the verdict until the walk-following chase is in.
    * - Held chase entry
      - A chase entry that times out with its read still outstanding is not
        reused until that read is answered. If another unit broke the
@@ -146,16 +135,15 @@ Verification
        above 1 and direct candidates of run-ahead ops are still only
        allowed. The need check is an aggregate, so one counted ending can
        excuse a need of another chase.
-   * - ``timing_stride`` fails
-     - In the memory-timing replay of the dense stride kernel
-       (``make test-timing-stride``), 8,158 expected stride candidates are
-       neither issued nor dropped against 8,157 counted drops. The
-       back-to-back replay of the same trace passes. Whether the RTL loses
-       one candidate without a count or the model's stride expectation is
-       wrong under this retire timing has not been found.
    * - Timing tests outside CI
      - The ``timing_*`` tests take about a minute each and are run by
        ``make timing-summary``, not by ``make test-top``.
+   * - Chase needs behind the producer
+     - In the back-to-back replay most hop needs are met only as behind
+       (10,914 of 12,280 on ``kernel_list``), because the producer passes
+       about 16 nodes during one value read. A chase that stays behind
+       within the busy bounds passes the need check there, and only the
+       timing replay shows how much of a walk it reads ahead.
    * - ``mpf_req`` unit paths
      - ``mpf_req`` has no testbench of its own. Prefetch-to-L1 through it, a
        translated value read waiting on an outstanding read of its line, the

@@ -23,7 +23,7 @@ TOP_TESTS := $(TOP_DIRECTED) $(TOP_CHASE) $(TOP_KERNELS) $(TOP_SYNTHETIC)
 TOP_TIMING := $(patsubst kernel_%,timing_%,$(TOP_KERNELS)) $(patsubst trace_%,timing_%,$(TOP_SYNTHETIC))
 
 # failing tests listed in doc/known_issues.rst, run and reported but kept out of the verdict
-TOP_KNOWN_FAIL := withdraw list_switch trace_cyclic_lists trace_supervisor
+TOP_KNOWN_FAIL := withdraw
 
 TB_VFLAGS := --binary --timing --assert -j $(NPROC) --x-initial unique --x-assign unique \
 	--timescale 1ns/1ps --output-split 8000 --output-split-cfuncs 1000 -Wno-fatal -Wno-lint -Wno-style --top-module tb_top -Mdir $(TB_DIR) -o Vtb_top \
