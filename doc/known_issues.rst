@@ -141,10 +141,21 @@ Verification
        designer of each unit from the specification. The top-level model is
        independent of the RTL.
    * - Completeness with chasing on
-     - Run-ahead and hop candidates, and direct candidates of run-ahead ops,
-       are checked as allowed by the model but not as expected, so the
-       top-level tests with chasing on check that every request is legal
-       much more strongly than that nothing was lost.
+     - Hop reads, and run-ahead reads and their consumer prefetches with the
+       K limit at 1, are checked as needs against counted endings
+       (``verification.rst``). Hop consumer prefetches, run-ahead with K
+       above 1 and direct candidates of run-ahead ops are still only
+       allowed. The need check is an aggregate, so one counted ending can
+       excuse a need of another chase.
+   * - Timing tests outside CI
+     - The ``timing_*`` tests take about a minute each and are run by
+       ``make timing-summary``, not by ``make test-top``.
+   * - Chase needs behind the producer
+     - In the back-to-back replay most hop needs are met only as behind
+       (10,914 of 12,280 on ``kernel_list``), because the producer passes
+       about 16 nodes during one value read. A chase that stays behind
+       within the busy bounds passes the need check there, and only the
+       timing replay shows how much of a walk it reads ahead.
    * - ``mpf_req`` unit paths
      - ``mpf_req`` has no testbench of its own. Its request paths are aimed
        at by top-level tests only (``drop_pf_l1``, ``drop_ort_wait``,

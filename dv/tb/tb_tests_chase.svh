@@ -1,0 +1,195 @@
+// chase tests and memory-timing replay
+
+function automatic real percent(longint part, longint whole);
+  return whole == 0 ? 0.0 : 100.0 * real'(part) / real'(whole);
+endfunction
+
+function automatic void timing_measure(string name);
+  longint prefetches = issued[`MPF_REQ_PF_L2] + issued[`MPF_REQ_PF_L1];
+  longint useful = fb_l1_sent + fb_l2_sent;
+  longint requests = prefetches + issued[`MPF_REQ_VREAD];
+  $display(
+      "MEASURE timing %s: loads %0d, cycles %0d, L1 misses %0d, covered %0d = %0.1f%% (%0d by value reads), prefetches %0d, useful %0d = %0.1f%%, value reads %0d, requests per 1,000 loads %0.1f",
+      name, user_loads_driven, tm_last_retire - tm_first_retire, tm_misses, tm_covered, percent(
+      tm_covered, tm_misses), tm_covered_vread, prefetches, useful, percent(useful, prefetches),
+      issued[`MPF_REQ_VREAD],
+      user_loads_driven == 0 ? 0.0 : 1000.0 * real'(requests) / real'(user_loads_driven));
+endfunction
+
+task automatic test_timing(string name);
+  string path;
+  int lines;
+  start();
+  timing_reset();
+  timing_mode = 1'b1;
+  if (!$value$plusargs("TRACE=%s", path)) path = {"build/traces/", name, ".trace"};
+  lines = load_trace(path);
+  if (lines <= 0) begin
+    fail($sformatf("trace %s is missing or empty", path));
+    return;
+  end
+  map_trace_pages(1);
+  trace_chase_prepare(name);
+  watchdog_limit = 20000;
+  check_end(1'b0);
+  timing_measure(name);
+  trace_chase_finish(name);
+endtask
+
+// list walks: list A, then list B with the same code
+
+localparam longint unsigned ListBBase = PoolBase + 64'h0010_0000;
+localparam int ListSwitchNodes = 100;
+localparam int ListSwitchSteps = 60;
+
+function automatic int lines_read(longint unsigned nodes[$], int first, int count);
+  bit read_line[longint];
+  int hits = 0;
+  foreach (vread_lines[i]) read_line[vread_lines[i]] = 1'b1;
+  for (int i = first; i < first + count && i < nodes.size(); i++)
+  if (read_line.exists(longint'(nodes[i] >> 6))) hits++;
+  return hits;
+endfunction
+
+task automatic test_list_switch();
+  longint unsigned list_a[$];
+  longint unsigned list_b[$];
+  int read_a, read_b;
+  start();
+  configure(CtrlAll, 4, 1);
+  list_build(1, ListSwitchNodes, 1'b0);
+  list_a = list_node;
+  list_walk(1, ListSwitchSteps, 150);
+  list_build(1, ListSwitchNodes, 1'b0, ListBBase);
+  list_b = list_node;
+  list_walk(1, ListSwitchSteps, 150);
+  vread_lines.delete();
+  wait_retired();
+  check_end();
+
+  // the first two nodes of each walk come before the self-link predicts for it
+  read_a = lines_read(list_a, 2, ListSwitchSteps - 2);
+  read_b = lines_read(list_b, 2, ListSwitchSteps - 2);
+  $display("MEASURE %s: value reads of walked nodes 2 to %0d, list A %0d, list B %0d", test_name,
+           ListSwitchSteps - 1, read_a, read_b);
+  expect_ge("list A nodes value-read", read_a, ListSwitchSteps - 2 - 4);
+  expect_ge("list B nodes value-read", read_b, ListSwitchSteps - 2 - 4);
+  expect_le("list A nodes past the walk value-read", lines_read(
+            list_a, ListSwitchSteps + 1 + `MPF_HOP_MAX, ListSwitchNodes), 0);
+endtask
+
+// stride change under run-ahead with K held at 1
+
+localparam int StrideOld = 64;
+localparam int StrideNew = 192;
+localparam int StrideSteps = 100;
+localparam int StrideFollowOps = 4;
+
+task automatic test_stride_change();
+  longint unsigned producer_va[$];
+  bit read_line[longint];
+  int on_new = 0;
+  int on_old = 0;
+  int span = 4096;
+  longint unsigned va = IndexBase;
+  start();
+  configure(CtrlAll, 4, 1);
+  map_region(1, IndexBase, longint'(StrideSteps) * (StrideOld + StrideNew) + 8192);
+  map_region(1, TargetBase, longint'(span) * 8 + 4096);
+  push_insn(CodeBase - 8, op_lui(10, 0));
+  push_insn(CodeBase - 4, op_lui(11, 0));
+  for (int i = 0; i < 2 * StrideSteps + 1; i++) begin
+    producer_va.push_back(va);
+    poke(1, va, longint'(rnd(span)));
+    va += i < StrideSteps ? StrideOld : StrideNew;
+  end
+  for (int i = 0; i < 2 * StrideSteps; i++) begin
+    index_iteration(1, CodeBase, producer_va[i], TargetBase, 3);
+    push_idle(60);
+  end
+  vread_lines.delete();
+  wait_retired();
+  check_end();
+
+  // producer_va[StrideSteps + 1] is the first instance reached by the new stride
+  foreach (vread_lines[i]) read_line[vread_lines[i]] = 1'b1;
+  for (int i = StrideSteps + 1 + StrideFollowOps; i < 2 * StrideSteps; i++) begin
+    if (read_line.exists(longint'((producer_va[i] + StrideNew) >> 6))) on_new++;
+    if (read_line.exists(longint'((producer_va[i] + StrideOld) >> 6))) on_old++;
+  end
+  $display(
+      "MEASURE %s: from op %0d after the change, run-ahead reads at the new stride %0d of %0d, at the old stride %0d",
+      test_name, StrideFollowOps, on_new, StrideSteps - 1 - StrideFollowOps, on_old);
+  expect_ge("run-ahead reads at the new stride", on_new, StrideSteps - 1 - StrideFollowOps);
+  expect_eq("run-ahead reads at the old stride", on_old, 0);
+endtask
+
+// cyclic-lists trace: value reads must reach the 64- and 1,500-node lists while they are walked
+
+localparam int CyclicWalkSteps = 2500;
+localparam int CyclicLists = 5;
+longint cyclic_walk_start[CyclicLists];
+bit cyclic_walk_line[CyclicLists][longint];
+
+function automatic void trace_chase_prepare(string name);
+  int walk_step = 0;
+  bit [31:0] producer = op_ld(10, 10, 0);
+  if (name != "cyclic_lists") return;
+  foreach (cyclic_walk_line[list]) cyclic_walk_line[list].delete();
+  foreach (ret_q[i]) begin
+    int list;
+    if (ret_q[i].kind != ItemInsn || ret_q[i].insn != producer) continue;
+    list = walk_step++ / CyclicWalkSteps;
+    if (list >= CyclicLists) break;
+    if (walk_step % CyclicWalkSteps == 1) cyclic_walk_start[list] = longint'(i);
+    cyclic_walk_line[list][physical_line(ret_q[i].va)] = 1'b1;
+  end
+endfunction
+
+function automatic void trace_chase_finish(string name);
+  bit counted[CyclicLists][longint];
+  int read[CyclicLists] = '{default: 0};
+  if (name != "cyclic_lists") return;
+  foreach (vread_log_line[i]) begin
+    int list = -1;
+    longint line = vread_log_line[i];
+    for (int k = 0; k < CyclicLists; k++) if (vread_log_insns[i] >= cyclic_walk_start[k]) list = k;
+    if (list < 0 || !cyclic_walk_line[list].exists(line) || counted[list].exists(line)) continue;
+    counted[list][line] = 1'b1;
+    read[list]++;
+  end
+  $display(
+      "MEASURE trace %s: node lines value-read while walked, 64-node list %0d of %0d, 1,500-node list %0d of %0d",
+      name, read[3], cyclic_walk_line[3].num(), read[4], cyclic_walk_line[4].num());
+  // In the back-to-back replay the producer passes about 16 nodes during one value read, and
+  // a chase behind it reads one node per read, so only a sixteenth is asked there.
+  expect_ge("node lines of the 64-node list value-read", read[3],
+            cyclic_walk_line[3].num() / (timing_mode ? 2 : 16));
+  expect_ge("node lines of the 1,500-node list value-read", read[4],
+            cyclic_walk_line[4].num() / (timing_mode ? 2 : 16));
+endfunction
+
+string chase_test_names[$] = '{"list_switch", "stride_change"};
+
+function automatic int chase_test_number(string name);
+  foreach (chase_test_names[i]) if (chase_test_names[i] == name) return 300 + i;
+  return -1;
+endfunction
+
+initial begin
+  wait (selected == 110);
+  test_timing(test_name.substr(7, test_name.len() - 1));
+  finish_test();
+end
+
+initial begin
+  wait (selected == 300);
+  test_list_switch();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 301);
+  test_stride_change();
+  finish_test();
+end
