@@ -724,7 +724,7 @@ static void link_op(const record_t *r, const verdict_t *v) {
     m.pc_stat[m.pc_current].runahead++;
     allow_runahead(index, e, pred, r, v->stride);
     m.optional += 5;
-    if (m.k_max == 1 && v->sure) need_runahead(index, e, pred, r, v->stride);
+    if (m.k_max == 1) need_runahead(index, e, pred, r, v->stride);
   }
   if (hop) {
     m.hop_seen[index] = m.epoch + 1;
