@@ -1,4 +1,4 @@
-UNIT_TESTS := test-unit-xlat test-unit-regs test-unit-stride test-unit-chase test-unit-dep test-unit-link
+UNIT_TESTS := test-unit-xlat test-unit-regs test-unit-stride test-unit-chase test-unit-dep test-unit-link test-unit-req
 
 .PHONY: test-unit $(UNIT_TESTS)
 
@@ -16,6 +16,9 @@ test-unit-stride:
 
 test-unit-chase:
 	BUILD=$(abspath $(BUILD)) dv/unit/chase/run.sh
+
+test-unit-req:
+	BUILD=$(abspath $(BUILD)) dv/unit/req/run.sh
 
 test-unit-dep:
 	$(MAKE) --no-print-directory -C dv/unit/dep BUILD=$(abspath $(BUILD))/dep

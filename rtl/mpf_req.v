@@ -78,15 +78,30 @@ module mpf_req (
   localparam [1:0] WAIT_WORD = 2'd2;
   localparam [1:0] WAIT_NOTE = 2'd3;
 
-  function automatic [OWNER_W-1:0] first_set;
+
+  // lowest set bit of a vector, one-hot; at most one match is expected in most
+  // uses, but the pick keeps a defined winner when two entries agree
+  function automatic [OWNERS-1:0] lowest;
     input [OWNERS-1:0] vector;
     integer k;
+    reg seen;
     begin
-      first_set = {OWNER_W{1'b0}};
-      for (k = OWNERS - 1; k >= 0; k = k - 1) begin
-        if (vector[k]) begin
-          first_set = k[OWNER_W-1:0];
-        end
+      seen = 1'b0;
+      for (k = 0; k < OWNERS; k = k + 1) begin
+        lowest[k] = vector[k] & ~seen;
+        seen = seen | vector[k];
+      end
+    end
+  endfunction
+
+  // index of a one-hot vector
+  function automatic [OWNER_W-1:0] encode;
+    input [OWNERS-1:0] onehot;
+    integer k;
+    begin
+      encode = {OWNER_W{1'b0}};
+      for (k = 0; k < OWNERS; k = k + 1) begin
+        encode = encode | ({OWNER_W{onehot[k]}} & k[OWNER_W-1:0]);
       end
     end
   endfunction
@@ -113,6 +128,7 @@ module mpf_req (
   reg [2:0] wait_word_reg[0:OWNERS-1];
   reg [`MPF_CHASE_GEN_W-1:0] wait_gen_reg[0:OWNERS-1];
   reg [`MPF_NOTE_W-1:0] wait_reason_reg[0:OWNERS-1];
+  reg [OWNERS-1:0] wait_full_reg;
 
   // output queue, entry 0 is the head
   reg [1:0] queue_valid_reg;
@@ -130,10 +146,12 @@ module mpf_req (
   reg [OWNER_W-1:0] note_owner_reg;
   reg [`MPF_CHASE_GEN_W-1:0] note_owner_gen_reg;
   reg [`MPF_NOTE_W-1:0] note_reason_reg;
+  reg note_full_reg;
   reg issue_valid_reg;
   reg [`MPF_REQ_TYPE_W-1:0] issue_type_reg;
   reg [`MPF_PF_ID_W-1:0] issue_pf_id_reg;
   reg [`MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_reg;
+  reg [`MPF_TGEN_W-1:0] tgen_last_reg;
 
 
   // request entry
@@ -164,21 +182,21 @@ module mpf_req (
     end
   end
 
-  wire [VBUF_W-1:0] xreq_vbuf_index = first_set(
-      {{(OWNERS - VBUFS) {1'b0}}, xreq_vbuf_match}
-  ) [VBUF_W-1:0];
-  wire [VBUF_W-1:0] lread_vbuf_index = first_set(
-      {{(OWNERS - VBUFS) {1'b0}}, lread_vbuf_match}
-  ) [VBUF_W-1:0];
-  wire [ORT_W-1:0] xreq_ort_index = first_set(
-      {{(OWNERS - ORTS) {1'b0}}, xreq_ort_match}
-  ) [ORT_W-1:0];
-  wire [ORT_W-1:0] lread_ort_index = first_set(
-      {{(OWNERS - ORTS) {1'b0}}, lread_ort_match}
-  ) [ORT_W-1:0];
-  wire [ORT_W-1:0] ort_alloc_index = first_set(
-      {{(OWNERS - ORTS) {1'b0}}, ~ort_valid_reg}
-  ) [ORT_W-1:0];
+  // one-hot picks
+  wire [OWNERS-1:0] xreq_vbuf_pick_all = lowest({{(OWNERS - VBUFS) {1'b0}}, xreq_vbuf_match});
+  wire [OWNERS-1:0] lread_vbuf_pick_all = lowest({{(OWNERS - VBUFS) {1'b0}}, lread_vbuf_match});
+  wire [OWNERS-1:0] xreq_ort_pick_all = lowest({{(OWNERS - ORTS) {1'b0}}, xreq_ort_match});
+  wire [OWNERS-1:0] lread_ort_pick_all = lowest({{(OWNERS - ORTS) {1'b0}}, lread_ort_match});
+  wire [OWNERS-1:0] ort_alloc_pick_all = lowest({{(OWNERS - ORTS) {1'b0}}, ~ort_valid_reg});
+  wire [VBUFS-1:0] xreq_vbuf_pick = xreq_vbuf_pick_all[VBUFS-1:0];
+  wire [VBUFS-1:0] lread_vbuf_pick = lread_vbuf_pick_all[VBUFS-1:0];
+  wire [ORTS-1:0] xreq_ort_pick = xreq_ort_pick_all[ORTS-1:0];
+  wire [ORTS-1:0] lread_ort_pick = lread_ort_pick_all[ORTS-1:0];
+  wire [VBUF_W-1:0] xreq_vbuf_index = encode(xreq_vbuf_pick_all) [VBUF_W-1:0];
+  wire [VBUF_W-1:0] lread_vbuf_index = encode(lread_vbuf_pick_all) [VBUF_W-1:0];
+  wire [ORT_W-1:0] xreq_ort_index = encode(xreq_ort_pick_all) [ORT_W-1:0];
+  wire [ORT_W-1:0] lread_ort_index = encode(lread_ort_pick_all) [ORT_W-1:0];
+  wire [ORT_W-1:0] ort_alloc_index = encode(ort_alloc_pick_all) [ORT_W-1:0];
 
   // value read outcome, in priority order
   wire read_live = xreq_live & xreq_read;
@@ -208,10 +226,16 @@ module mpf_req (
   wire lread_vbuf = lread_live & (|lread_vbuf_match);
   wire lread_ort = lread_live & ~lread_vbuf & (|lread_ort_match);
 
+  // A flush line without a new TLB generation means translation was turned off. The
+  // head is held back in that cycle too, so nothing issues after the enable falls.
+  wire flush_tlb = xlat_flush & (xlat_tgen != tgen_last_reg);
+  wire flush_off = xlat_flush & ~flush_tlb;
+
   // head of the output queue
-  wire head_fire = rst_n & queue_valid_reg[0] & m_l2_req_ready;
+  wire head_fire = rst_n & queue_valid_reg[0] & ~flush_off & m_l2_req_ready;
   wire head_read_fire = head_fire & (queue_type_reg[0] == `MPF_REQ_VREAD);
   wire withdraw = ctx_switch | xlat_flush;
+  wire withdraw_tlb = ~ctx_switch & flush_tlb;
   wire [1:0] withdrawn = withdraw ? {queue_valid_reg[1], queue_valid_reg[0] & ~head_fire} : 2'b00;
 
   reg [ORTS-1:0] ort_issued_now;
@@ -238,66 +262,93 @@ module mpf_req (
   // A line with words still to deliver is pinned in the value buffer, and so
   // is a line hit by this cycle's lookups. With every slot pinned the answer
   // is not kept and its waiters get a notice instead.
-  reg [VBUFS-1:0] vbuf_pinned;
-  reg [VBUF_W-1:0] vbuf_victim;
-  reg vbuf_victim_found;
-  reg [VBUF_W-1:0] vbuf_try;
-
-  always @(*) begin : p_vbuf_pinned
-    integer i;
-    integer w;
-
-    vbuf_pinned = {VBUFS{1'b0}};
-    for (w = 0; w < OWNERS; w = w + 1) begin
-      if (wait_state_reg[w] == WAIT_WORD) begin
-        vbuf_pinned[wait_vbuf_reg[w]] = 1'b1;
-      end
-    end
-    if (read_vbuf) begin
-      vbuf_pinned[xreq_vbuf_index] = 1'b1;
-    end
-    if (lread_vbuf) begin
-      vbuf_pinned[lread_vbuf_index] = 1'b1;
-    end
-    vbuf_victim = vbuf_ptr_reg;
-    vbuf_victim_found = 1'b0;
-    for (i = VBUFS - 1; i >= 0; i = i - 1) begin
-      vbuf_try = vbuf_ptr_reg + i[VBUF_W-1:0];
-      if (!vbuf_pinned[vbuf_try]) begin
-        vbuf_victim = vbuf_try;
-        vbuf_victim_found = 1'b1;
-      end
-    end
-  end
-
-  wire rsp_cached = rsp_good & vbuf_victim_found;
-  wire rsp_noted = rsp_live & ~rsp_cached;
-  wire [`MPF_NOTE_W-1:0] rsp_reason = m_l2_rsp_error ? `MPF_NOTE_L2_ERR : `MPF_NOTE_OTHER;
-
-  // delivery, chain owners first
   reg [OWNERS-1:0] word_pending;
   reg [OWNERS-1:0] note_pending;
+  reg [VBUFS-1:0] vbuf_pinned;
 
-  always @(*) begin : p_word_pending
+  always @(*) begin : p_vbuf_pinned
+    integer s;
     integer w;
 
     for (w = 0; w < OWNERS; w = w + 1) begin
       word_pending[w] = wait_state_reg[w] == WAIT_WORD;
       note_pending[w] = wait_state_reg[w] == WAIT_NOTE;
     end
+    for (s = 0; s < VBUFS; s = s + 1) begin
+      vbuf_pinned[s] = (read_vbuf & xreq_vbuf_pick[s]) | (lread_vbuf & lread_vbuf_pick[s]);
+      for (w = 0; w < OWNERS; w = w + 1) begin
+        vbuf_pinned[s] = vbuf_pinned[s] | (word_pending[w] & (wait_vbuf_reg[w] == s[VBUF_W-1:0]));
+      end
+    end
   end
 
+  // first unpinned slot from the round-robin pointer
+  reg [VBUFS-1:0] vbuf_free_from_ptr;
+
+  always @(*) begin : p_vbuf_free_from_ptr
+    integer i;
+
+    for (i = 0; i < VBUFS; i = i + 1) begin
+      vbuf_free_from_ptr[i] = ~vbuf_pinned[vbuf_ptr_reg+i[VBUF_W-1:0]];
+    end
+  end
+
+  wire vbuf_victim_found = |vbuf_free_from_ptr;
+  wire [VBUF_W-1:0] vbuf_victim = vbuf_ptr_reg + encode(
+      lowest({{(OWNERS - VBUFS) {1'b0}}, vbuf_free_from_ptr})
+  ) [VBUF_W-1:0];
+
+  wire rsp_cached = rsp_good & vbuf_victim_found;
+  wire rsp_noted = rsp_live & ~rsp_cached;
+  wire [`MPF_NOTE_W-1:0] rsp_reason = m_l2_rsp_error ? `MPF_NOTE_L2_ERR : `MPF_NOTE_OTHER;
+  wire rsp_full = ~m_l2_rsp_error;
+
+  // delivery, chain owners first
   wire [OWNERS-1:0] word_owner_pending = word_pending & wait_owner_reg;
   wire word_send = (|word_pending) & ~ctx_switch;
-  wire [OWNER_W-1:0] word_pick = (|word_owner_pending) ? first_set(
-      word_owner_pending
-  ) : first_set(
-      word_pending
-  );
   wire note_send = (|note_pending) & ~ctx_switch;
-  wire [OWNER_W-1:0] note_pick = first_set(note_pending);
-  wire [VBUF_W-1:0] word_vbuf = wait_vbuf_reg[word_pick];
-  wire [2:0] word_index = wait_word_reg[word_pick];
+  wire [OWNERS-1:0] word_pick_onehot = lowest(
+      (|word_owner_pending) ? word_owner_pending : word_pending
+  );
+  wire [OWNERS-1:0] note_pick_onehot = lowest(note_pending);
+  wire [OWNER_W-1:0] word_pick = encode(word_pick_onehot);
+  wire [OWNER_W-1:0] note_pick = encode(note_pick_onehot);
+
+  reg [VBUF_W-1:0] word_vbuf;
+  reg [2:0] word_index;
+  reg [`MPF_CHASE_GEN_W-1:0] word_gen;
+  reg [`MPF_CHASE_GEN_W-1:0] note_gen;
+  reg [`MPF_NOTE_W-1:0] note_reason;
+  reg note_full;
+  reg [`MPF_WORD_W-1:0] word_data;
+
+  always @(*) begin : p_word_select
+    integer w;
+    integer s;
+    integer k;
+
+    word_vbuf   = {VBUF_W{1'b0}};
+    word_index  = 3'd0;
+    word_gen    = {`MPF_CHASE_GEN_W{1'b0}};
+    note_gen    = {`MPF_CHASE_GEN_W{1'b0}};
+    note_reason = {`MPF_NOTE_W{1'b0}};
+    note_full   = 1'b0;
+    for (w = 0; w < OWNERS; w = w + 1) begin
+      word_vbuf   = word_vbuf | ({VBUF_W{word_pick_onehot[w]}} & wait_vbuf_reg[w]);
+      word_index  = word_index | ({3{word_pick_onehot[w]}} & wait_word_reg[w]);
+      word_gen    = word_gen | ({`MPF_CHASE_GEN_W{word_pick_onehot[w]}} & wait_gen_reg[w]);
+      note_gen    = note_gen | ({`MPF_CHASE_GEN_W{note_pick_onehot[w]}} & wait_gen_reg[w]);
+      note_reason = note_reason | ({`MPF_NOTE_W{note_pick_onehot[w]}} & wait_reason_reg[w]);
+      note_full   = note_full | (note_pick_onehot[w] & wait_full_reg[w]);
+    end
+    word_data = {`MPF_WORD_W{1'b0}};
+    for (s = 0; s < VBUFS; s = s + 1) begin
+      for (k = 0; k < 8; k = k + 1) begin
+        word_data = word_data | ({`MPF_WORD_W{(word_vbuf == s[VBUF_W-1:0]) &&
+            (word_index == k[2:0])}} & vbuf_data_reg[s][k*`MPF_WORD_W+:`MPF_WORD_W]);
+      end
+    end
+  end
 
   // read table
   always @(posedge clk) begin : p_ort_valid
@@ -356,84 +407,108 @@ module mpf_req (
   end
 
   // waiters
+  reg [ORTS-1:0] rsp_tag_onehot;
+
+  always @(*) begin : p_rsp_tag_onehot
+    integer i;
+
+    for (i = 0; i < ORTS; i = i + 1) begin
+      rsp_tag_onehot[i] = m_l2_rsp_tag == i[ORT_W-1:0];
+    end
+  end
+
+  // outcome of a local read
+  wire lread_on_answer = |(lread_ort_pick & rsp_tag_onehot);
+  reg [1:0] lread_state;
+  reg [VBUF_W-1:0] lread_slot;
+  reg [`MPF_NOTE_W-1:0] lread_reason;
+  reg lread_full;
+
+  always @(*) begin
+    lread_state  = WAIT_NOTE;
+    lread_slot   = lread_vbuf_index;
+    lread_reason = `MPF_NOTE_OTHER;
+    lread_full   = 1'b0;
+    if (lread_vbuf) begin
+      lread_state = WAIT_WORD;
+    end else if (lread_ort & lread_on_answer & rsp_cached) begin
+      lread_state = WAIT_WORD;
+      lread_slot  = vbuf_victim;
+    end else if (lread_ort & lread_on_answer & rsp_noted) begin
+      lread_reason = rsp_reason;
+      lread_full   = rsp_full;
+    end else if (lread_ort) begin
+      lread_state = WAIT_ORT;
+    end
+  end
+
+  // outcome of a translated value read
+  wire xreq_on_answer = |(xreq_ort_pick & rsp_tag_onehot);
+  wire xreq_waits = read_live | (xreq_tlb_stale & xreq_read);
+  reg [1:0] xreq_state;
+  reg [VBUF_W-1:0] xreq_slot;
+  reg [ORT_W-1:0] xreq_ort;
+  reg [`MPF_NOTE_W-1:0] xreq_reason;
+  reg xreq_full;
+
+  always @(*) begin
+    xreq_state  = WAIT_NOTE;
+    xreq_slot   = xreq_vbuf_index;
+    xreq_ort    = read_issue ? ort_alloc_index : xreq_ort_index;
+    xreq_reason = read_dup ? `MPF_NOTE_DUP : `MPF_NOTE_OTHER;
+    xreq_full   = 1'b0;
+    if (read_vbuf) begin
+      xreq_state = WAIT_WORD;
+    end else if (read_ort & xreq_on_answer & rsp_cached) begin
+      xreq_state = WAIT_WORD;
+      xreq_slot  = vbuf_victim;
+    end else if (read_ort & xreq_on_answer & rsp_noted) begin
+      xreq_reason = rsp_reason;
+      xreq_full   = rsp_full;
+    end else if (read_ort | read_issue) begin
+      xreq_state = WAIT_ORT;
+    end
+  end
+
   always @(posedge clk) begin : p_wait_state
     integer w;
+    reg on_answer;
 
-    if (!rst_n) begin
-      for (w = 0; w < OWNERS; w = w + 1) begin
+    for (w = 0; w < OWNERS; w = w + 1) begin
+      on_answer = (wait_state_reg[w] == WAIT_ORT) & (wait_ort_reg[w] == m_l2_rsp_tag);
+      if (!rst_n || ctx_switch) begin
         wait_state_reg[w] <= WAIT_IDLE;
-      end
-    end else if (ctx_switch) begin
-      for (w = 0; w < OWNERS; w = w + 1) begin
+      end else if (xreq_waits & (s_xreq_owner == w[OWNER_W-1:0])) begin
+        wait_state_reg[w]  <= xreq_state;
+        wait_owner_reg[w]  <= read_issue;
+        wait_gen_reg[w]    <= s_xreq_owner_gen;
+        wait_word_reg[w]   <= s_xreq_word;
+        wait_vbuf_reg[w]   <= xreq_slot;
+        wait_ort_reg[w]    <= xreq_ort;
+        wait_reason_reg[w] <= xreq_reason;
+        wait_full_reg[w]   <= xreq_full;
+      end else if (lread_live & (s_lread_owner == w[OWNER_W-1:0])) begin
+        wait_state_reg[w]  <= lread_state;
+        wait_owner_reg[w]  <= 1'b0;
+        wait_gen_reg[w]    <= s_lread_owner_gen;
+        wait_word_reg[w]   <= s_lread_word;
+        wait_vbuf_reg[w]   <= lread_slot;
+        wait_ort_reg[w]    <= lread_ort_index;
+        wait_reason_reg[w] <= lread_reason;
+        wait_full_reg[w]   <= lread_full;
+      end else if (on_answer & rsp_cached) begin
+        wait_state_reg[w] <= WAIT_WORD;
+        wait_vbuf_reg[w]  <= vbuf_victim;
+      end else if (on_answer & rsp_noted) begin
+        wait_state_reg[w]  <= WAIT_NOTE;
+        wait_reason_reg[w] <= rsp_reason;
+        wait_full_reg[w]   <= rsp_full;
+      end else if ((wait_state_reg[w] == WAIT_ORT) & ort_withdrawn[wait_ort_reg[w]]) begin
+        wait_state_reg[w]  <= WAIT_NOTE;
+        wait_reason_reg[w] <= `MPF_NOTE_OTHER;
+        wait_full_reg[w]   <= 1'b0;
+      end else if ((word_send & word_pick_onehot[w]) | (note_send & note_pick_onehot[w])) begin
         wait_state_reg[w] <= WAIT_IDLE;
-      end
-    end else begin
-      for (w = 0; w < OWNERS; w = w + 1) begin
-        if ((word_send & (word_pick == w[OWNER_W-1:0])) |
-            (note_send & (note_pick == w[OWNER_W-1:0]))) begin
-          wait_state_reg[w] <= WAIT_IDLE;
-        end
-        if (wait_state_reg[w] == WAIT_ORT) begin
-          if (rsp_cached & (wait_ort_reg[w] == m_l2_rsp_tag)) begin
-            wait_state_reg[w] <= WAIT_WORD;
-            wait_vbuf_reg[w]  <= vbuf_victim;
-          end else if (rsp_noted & (wait_ort_reg[w] == m_l2_rsp_tag)) begin
-            wait_state_reg[w]  <= WAIT_NOTE;
-            wait_reason_reg[w] <= rsp_reason;
-          end else if (ort_withdrawn[wait_ort_reg[w]]) begin
-            wait_state_reg[w]  <= WAIT_NOTE;
-            wait_reason_reg[w] <= `MPF_NOTE_OTHER;
-          end
-        end
-      end
-
-      // local read
-      if (lread_live) begin
-        wait_owner_reg[s_lread_owner] <= 1'b0;
-        wait_gen_reg[s_lread_owner]   <= s_lread_owner_gen;
-        wait_word_reg[s_lread_owner]  <= s_lread_word;
-        if (lread_vbuf) begin
-          wait_state_reg[s_lread_owner] <= WAIT_WORD;
-          wait_vbuf_reg[s_lread_owner]  <= lread_vbuf_index;
-        end else if (lread_ort & rsp_cached & (lread_ort_index == m_l2_rsp_tag)) begin
-          wait_state_reg[s_lread_owner] <= WAIT_WORD;
-          wait_vbuf_reg[s_lread_owner]  <= vbuf_victim;
-        end else if (lread_ort & rsp_noted & (lread_ort_index == m_l2_rsp_tag)) begin
-          wait_state_reg[s_lread_owner]  <= WAIT_NOTE;
-          wait_reason_reg[s_lread_owner] <= rsp_reason;
-        end else if (lread_ort) begin
-          wait_state_reg[s_lread_owner] <= WAIT_ORT;
-          wait_ort_reg[s_lread_owner]   <= lread_ort_index;
-        end else begin
-          wait_state_reg[s_lread_owner]  <= WAIT_NOTE;
-          wait_reason_reg[s_lread_owner] <= `MPF_NOTE_OTHER;
-        end
-      end
-
-      // translated value read
-      if ((read_live | (xreq_tlb_stale & xreq_read))) begin
-        wait_owner_reg[s_xreq_owner] <= read_issue;
-        wait_gen_reg[s_xreq_owner]   <= s_xreq_owner_gen;
-        wait_word_reg[s_xreq_owner]  <= s_xreq_word;
-        if (read_vbuf) begin
-          wait_state_reg[s_xreq_owner] <= WAIT_WORD;
-          wait_vbuf_reg[s_xreq_owner]  <= xreq_vbuf_index;
-        end else if (read_ort & rsp_cached & (xreq_ort_index == m_l2_rsp_tag)) begin
-          wait_state_reg[s_xreq_owner] <= WAIT_WORD;
-          wait_vbuf_reg[s_xreq_owner]  <= vbuf_victim;
-        end else if (read_ort & rsp_noted & (xreq_ort_index == m_l2_rsp_tag)) begin
-          wait_state_reg[s_xreq_owner]  <= WAIT_NOTE;
-          wait_reason_reg[s_xreq_owner] <= rsp_reason;
-        end else if (read_ort) begin
-          wait_state_reg[s_xreq_owner] <= WAIT_ORT;
-          wait_ort_reg[s_xreq_owner]   <= xreq_ort_index;
-        end else if (read_issue) begin
-          wait_state_reg[s_xreq_owner] <= WAIT_ORT;
-          wait_ort_reg[s_xreq_owner]   <= ort_alloc_index;
-        end else begin
-          wait_state_reg[s_xreq_owner]  <= WAIT_NOTE;
-          wait_reason_reg[s_xreq_owner] <= read_dup ? `MPF_NOTE_DUP : `MPF_NOTE_OTHER;
-        end
       end
     end
   end
@@ -498,13 +573,14 @@ module mpf_req (
   always @(posedge clk) begin
     if (word_send) begin
       word_owner_reg     <= word_pick;
-      word_owner_gen_reg <= wait_gen_reg[word_pick];
-      word_data_reg      <= vbuf_data_reg[word_vbuf][word_index*`MPF_WORD_W+:`MPF_WORD_W];
+      word_owner_gen_reg <= word_gen;
+      word_data_reg      <= word_data;
     end
     if (note_send) begin
       note_owner_reg     <= note_pick;
-      note_owner_gen_reg <= wait_gen_reg[note_pick];
-      note_reason_reg    <= wait_reason_reg[note_pick];
+      note_owner_gen_reg <= note_gen;
+      note_reason_reg    <= note_reason;
+      note_full_reg      <= note_full;
     end
     if (head_fire) begin
       issue_type_reg  <= queue_type_reg[0];
@@ -520,10 +596,13 @@ module mpf_req (
     cnt_next[`MPF_CNT_DROP_STALE*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] =
         {2'b00, xreq_stale} + {2'b00, lread_stale};
     cnt_next[`MPF_CNT_DROP_TLB_STALE*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] =
-        {2'b00, xreq_tlb_stale} + (ctx_switch ? 3'd0 : {2'b00, withdrawn[0]} +
-        {2'b00, withdrawn[1]});
+        {2'b00, xreq_tlb_stale} + (withdraw_tlb ? {2'b00, withdrawn[0]} +
+        {2'b00, withdrawn[1]} : 3'd0);
     cnt_next[`MPF_CNT_DROP_WITHDRAW*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] =
-        ctx_switch ? {2'b00, withdrawn[0]} + {2'b00, withdrawn[1]} : 3'd0;
+        withdraw_tlb ? 3'd0 : {2'b00, withdrawn[0]} + {2'b00, withdrawn[1]};
+    cnt_next[`MPF_CNT_DROP_VBUF_FULL*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = {
+      2'b00, note_valid_reg & note_full_reg
+    };
     cnt_next[`MPF_CNT_DROP_FILTER*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = {
       2'b00, read_dup | prefetch_dup
     };
@@ -543,9 +622,11 @@ module mpf_req (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cnt_reg <= {(`MPF_NUM_CNT * `MPF_CNT_INC_W) {1'b0}};
+      cnt_reg       <= {(`MPF_NUM_CNT * `MPF_CNT_INC_W) {1'b0}};
+      tgen_last_reg <= {`MPF_TGEN_W{1'b0}};
     end else begin
-      cnt_reg <= cnt_next;
+      cnt_reg       <= cnt_next;
+      tgen_last_reg <= xlat_tgen;
     end
   end
 
@@ -553,7 +634,7 @@ module mpf_req (
   assign s_xreq_ready      = rst_n & ~withdraw & ~queue_valid_reg[1];
   assign s_lread_ready     = rst_n & ~withdraw;
   assign m_l2_rsp_ready    = rst_n;
-  assign m_l2_req_valid    = rst_n & queue_valid_reg[0];
+  assign m_l2_req_valid    = rst_n & queue_valid_reg[0] & ~flush_off;
   assign m_l2_req_type     = queue_type_reg[0];
   assign m_l2_req_line     = queue_line_reg[0];
   assign m_l2_req_tag      = queue_tag_reg[0];

@@ -168,6 +168,8 @@ module mpf_xlat (
   // context and tgen
   reg [`MPF_TGEN_W-1:0] tgen_reg;
   reg flush_reg;
+  reg xlat_en_reg;
+  reg xlat_off_reg;
 
   // source queues
   wire [CAND_W-1:0] vread_word;
@@ -279,6 +281,7 @@ module mpf_xlat (
   wire out_load;
   wire out_drop_stale;
   wire out_drop_tlb_stale;
+  wire out_drop_xlat_off;
 
   // notices
   wire [NOTE_LANES-1:0] note_valid;
@@ -310,15 +313,21 @@ module mpf_xlat (
   // translation generation
   always @(posedge clk) begin
     if (!rst_n) begin
-      tgen_reg  <= {`MPF_TGEN_W{1'b0}};
-      flush_reg <= 1'b0;
+      tgen_reg     <= {`MPF_TGEN_W{1'b0}};
+      flush_reg    <= 1'b0;
+      xlat_en_reg  <= 1'b0;
+      xlat_off_reg <= 1'b0;
     end else begin
-      tgen_reg  <= tgen_reg + {{(`MPF_TGEN_W - 1) {1'b0}}, s_ctx_flush};
-      flush_reg <= s_ctx_flush;
+      tgen_reg     <= tgen_reg + {{(`MPF_TGEN_W - 1) {1'b0}}, s_ctx_flush};
+      flush_reg    <= s_ctx_flush;
+      xlat_en_reg  <= s_ctx_xlat_en;
+      xlat_off_reg <= xlat_en_reg && !s_ctx_xlat_en;
     end
   end
 
-  assign m_flush = flush_reg;
+  // A fall of the translation enable withdraws the mpf_req output queue on the flush
+  // line without a new generation, which is how mpf_req tells the two events apart.
+  assign m_flush = flush_reg || xlat_off_reg;
   assign m_tgen = tgen_reg;
 
   // source queues
@@ -608,13 +617,14 @@ module mpf_xlat (
   // output register
   assign out_gen_ok = out_gen_reg == ctx_gen;
   assign out_tgen_ok = out_tgen_reg == tgen_reg;
-  assign m_xreq_valid = out_valid_reg && out_gen_ok && out_tgen_ok && rst_n;
+  assign m_xreq_valid = out_valid_reg && out_gen_ok && out_tgen_ok && s_ctx_xlat_en && rst_n;
   assign out_accept = m_xreq_valid && m_xreq_ready;
-  assign out_stale = out_valid_reg && !(out_gen_ok && out_tgen_ok);
+  assign out_stale = out_valid_reg && !(out_gen_ok && out_tgen_ok && s_ctx_xlat_en);
   assign out_free = !out_valid_reg || out_accept || out_stale;
   assign out_load = replay_take || check_take;
   assign out_drop_stale = out_stale && !out_gen_ok;
-  assign out_drop_tlb_stale = out_stale && out_gen_ok;
+  assign out_drop_tlb_stale = out_stale && out_gen_ok && !out_tgen_ok;
+  assign out_drop_xlat_off = out_stale && out_gen_ok && out_tgen_ok;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -678,7 +688,8 @@ module mpf_xlat (
     replay_reason
   };
 
-  assign note_valid[3] = out_drop_tlb_stale && (out_type_reg == `MPF_REQ_VREAD);
+  assign note_valid[3] = (out_drop_tlb_stale || out_drop_xlat_off) &&
+      (out_type_reg == `MPF_REQ_VREAD);
   assign note_word[3*NOTE_W+:NOTE_W] = {out_owner_reg, out_owner_gen_reg, `MPF_NOTE_OTHER};
 
   mpf_xlat_queue #(
@@ -736,7 +747,8 @@ module mpf_xlat (
     cnt[`MPF_CNT_DROP_STALE] = backlog_emit[`MPF_CNT_INC_W-1:0] + {2'b00, check_stale} +
         {2'b00, out_drop_stale};
     cnt[`MPF_CNT_DROP_DISABLED] = {2'b00, check_disabled};
-    cnt[`MPF_CNT_DROP_XLAT_OFF] = {2'b00, check_xlat_off} + {2'b00, replay_xlat_off};
+    cnt[`MPF_CNT_DROP_XLAT_OFF] = {2'b00, check_xlat_off} + {2'b00, replay_xlat_off} +
+        {2'b00, out_drop_xlat_off};
     cnt[`MPF_CNT_DROP_NONCANON] = {2'b00, check_noncanon};
     cnt[`MPF_CNT_DROP_NULL] = {2'b00, check_null};
     cnt[`MPF_CNT_DROP_CROSS] = {2'b00, check_cross};

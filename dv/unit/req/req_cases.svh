@@ -1,0 +1,245 @@
+// directed cases and random traffic, each compared cycle by cycle with the reference
+
+localparam bit [`MPF_PA_LINE_W-1:0] LineBase = 50'h0_0000_1234_0000;
+
+function automatic bit [`MPF_PA_LINE_W-1:0] line_at(int index);
+  return LineBase + `MPF_PA_LINE_W'(index);
+endfunction
+
+task automatic case_prefetch_l1();
+  begin_case("prefetch_l1");
+  send(`MPF_REQ_PF_L1, line_at(1), 0, 0, 12'h8a5);
+  send(`MPF_REQ_PF_L2, line_at(2), 0, 0, 12'h013);
+  send(`MPF_REQ_PF_L1, line_at(1), 0, 0, 12'h8a5);
+  ticks(4);
+  expect_total("ISSUE_PF_L1", `MPF_CNT_ISSUE_PF_L1, 1, 1);
+  expect_total("ISSUE_PF_L2", `MPF_CNT_ISSUE_PF_L2, 1, 1);
+  expect_total("DROP_FILTER", `MPF_CNT_DROP_FILTER, 1, 1);
+  end_case("prefetch_l1");
+endtask
+
+// a second read of a line in flight waits for it and takes its word after the owner
+task automatic case_read_waits();
+  begin_case("read_waits");
+  l2_auto = 1'b0;
+  m_l2_req_ready = 1'b1;
+  send(`MPF_REQ_VREAD, line_at(3), 4, 1);
+  ticks(3);
+  send(`MPF_REQ_VREAD, line_at(3), 2, 5);
+  local_read({8'h0, line_at(3)}, 7, 6);
+  ticks(3);
+  answer(0, line_at(3));
+  ticks(6);
+  expect_total("ISSUE_VREAD", `MPF_CNT_ISSUE_VREAD, 1, 1);
+  expect_total("DROP_FILTER", `MPF_CNT_DROP_FILTER, 0, 0);
+  // served from the value buffer afterwards
+  send(`MPF_REQ_VREAD, line_at(3), 9, 2);
+  ticks(4);
+  end_case("read_waits");
+endtask
+
+// a read that joins in the cycle of its line's answer
+task automatic case_join_on_answer();
+  begin_case("join_on_answer");
+  l2_auto = 1'b0;
+  m_l2_req_ready = 1'b1;
+  send(`MPF_REQ_VREAD, line_at(4), 1, 0);
+  ticks(2);
+  s_xreq_valid = 1'b1;
+  s_xreq_type = `MPF_REQ_VREAD;
+  s_xreq_pa_line = line_at(4);
+  s_xreq_va_line = {8'h0, line_at(4)};
+  s_xreq_owner = 5'd3;
+  s_xreq_gen = ctx_gen;
+  s_xreq_tgen = xlat_tgen;
+  answer(0, line_at(4), 1'b0);
+  ticks(2);
+  send(`MPF_REQ_VREAD, line_at(5), 5, 0);
+  ticks(2);
+  s_xreq_valid   = 1'b1;
+  s_xreq_pa_line = line_at(5);
+  s_xreq_va_line = {8'h0, line_at(5)};
+  s_xreq_owner   = 5'd6;
+  answer(0, line_at(5), 1'b1);
+  ticks(4);
+  expect_total("DROP_L2_ERR", `MPF_CNT_DROP_L2_ERR, 1, 1);
+  end_case("join_on_answer");
+endtask
+
+task automatic case_withdraw();
+  begin_case("withdraw");
+  l2_auto = 1'b0;
+  m_l2_req_ready = 1'b0;
+  send(`MPF_REQ_PF_L2, line_at(10));
+  send(`MPF_REQ_VREAD, line_at(11), 3, 0);
+  ticks(2);
+  ctx_switch = 1'b1;
+  ctx_gen = ctx_gen + 1'b1;
+  tick();
+  ticks(3);
+  expect_total("DROP_WITHDRAW", `MPF_CNT_DROP_WITHDRAW, 2, 2);
+  // a flush withdraws as a stale translation and ends the waiting read
+  send(`MPF_REQ_VREAD, line_at(12), 4, 0);
+  send(`MPF_REQ_PF_L1, line_at(13));
+  xlat_flush = 1'b1;
+  xlat_tgen  = xlat_tgen + 1'b1;
+  tick();
+  ticks(3);
+  expect_total("DROP_TLB_STALE", `MPF_CNT_DROP_TLB_STALE, 2, 2);
+  // translation turned off: the flush line without a new generation
+  send(`MPF_REQ_VREAD, line_at(14), 5, 0);
+  send(`MPF_REQ_PF_L2, line_at(15));
+  m_l2_req_ready = 1'b1;
+  xlat_flush = 1'b1;
+  tick();
+  ticks(3);
+  expect_total("DROP_WITHDRAW after translation off", `MPF_CNT_DROP_WITHDRAW, 4, 4);
+  expect_total("issues", `MPF_CNT_ISSUE_VREAD, 0, 0);
+  end_case("withdraw");
+endtask
+
+// four lines each held by waiters still to be served, then a fifth answer
+task automatic case_vbuf_full();
+  int owner = 0;
+  begin_case("vbuf_full");
+  l2_auto = 1'b0;
+  m_l2_req_ready = 1'b1;
+  for (int l = 0; l < 5; l++) begin
+    send(`MPF_REQ_VREAD, line_at(20 + l), owner, 0);
+    owner++;
+  end
+  for (int l = 0; l < 5; l++) begin
+    for (int j = 0; j < 5; j++) begin
+      send(`MPF_REQ_VREAD, line_at(20 + l), owner, j + 1);
+      owner++;
+    end
+  end
+  ticks(2);
+  for (int l = 0; l < 5; l++) answer(l, line_at(20 + l));
+  ticks(40);
+  expect_total("DROP_VBUF_FULL", `MPF_CNT_DROP_VBUF_FULL, 1, 6);
+  end_case("vbuf_full");
+endtask
+
+// no line twice while it is among the last 64 entered
+task automatic case_filter_window();
+  begin_case("filter_window");
+  ready_pct = 100;
+  for (int i = 0; i < 64; i++) send(`MPF_REQ_PF_L2, line_at(100 + i));
+  send(`MPF_REQ_PF_L2, line_at(100));
+  send(`MPF_REQ_PF_L1, line_at(163));
+  send(`MPF_REQ_PF_L2, line_at(200));
+  send(`MPF_REQ_PF_L2, line_at(100));
+  send(`MPF_REQ_PF_L2, line_at(102));
+  ticks(4);
+  expect_total("DROP_FILTER", `MPF_CNT_DROP_FILTER, 3, 3);
+  expect_total("issues", `MPF_CNT_ISSUE_PF_L2, 66, 66);
+  end_case("filter_window");
+endtask
+
+task automatic case_ort_full();
+  begin_case("ort_full");
+  l2_auto = 1'b0;
+  m_l2_req_ready = 1'b1;
+  for (int i = 0; i < 17; i++) send(`MPF_REQ_VREAD, line_at(300 + i), i, 0);
+  ticks(3);
+  expect_total("DROP_ORT_FULL", `MPF_CNT_DROP_ORT_FULL, 1, 1);
+  answer(6, line_at(306));
+  send(`MPF_REQ_VREAD, line_at(317), 20, 0);
+  ticks(3);
+  expect_total("ISSUE_VREAD", `MPF_CNT_ISSUE_VREAD, 17, 17);
+  end_case("ort_full");
+endtask
+
+task automatic case_errors_unmatched();
+  begin_case("errors_unmatched");
+  l2_auto = 1'b0;
+  m_l2_req_ready = 1'b1;
+  send(`MPF_REQ_VREAD, line_at(400), 1, 0);
+  send(`MPF_REQ_VREAD, line_at(401), 2, 0);
+  send(`MPF_REQ_VREAD, line_at(402), 3, 0);
+  ticks(3);
+  answer(0, line_at(400), 1'b1);
+  answer(1, line_at(999));
+  answer(7, line_at(402));
+  answer(1, line_at(401));
+  answer(1, line_at(401));
+  ticks(2);
+  // a read in flight across a switch is answered stale
+  ctx_switch = 1'b1;
+  ctx_gen = ctx_gen + 1'b1;
+  tick();
+  answer(2, line_at(402));
+  ticks(4);
+  expect_total("DROP_L2_ERR", `MPF_CNT_DROP_L2_ERR, 1, 1);
+  expect_total("DROP_RSP_UNMATCHED", `MPF_CNT_DROP_RSP_UNMATCHED, 4, 4);
+  end_case("errors_unmatched");
+endtask
+
+// random reads, local reads and prefetches over a small set of lines
+task automatic case_random(int cycles, int ready, int lat_lo, int lat_hi);
+  begin_case($sformatf("random ready %0d latency %0d-%0d", ready, lat_lo, lat_hi));
+  ready_pct = ready;
+  lat_min   = lat_lo;
+  lat_max   = lat_hi;
+  error_pct = 5;
+  bogus_pct = 3;
+  for (int c = 0; c < cycles; c++) begin
+    int unsigned pick = $urandom_range(99);
+    if (!s_xreq_valid && pick < 45) begin
+      s_xreq_valid = 1'b1;
+      s_xreq_type = pick < 25 ? `MPF_REQ_VREAD : 2'($urandom_range(1));
+      s_xreq_pa_line = line_at(1000 + $urandom_range(120));
+      s_xreq_va_line = {8'h0, s_xreq_pa_line};
+      s_xreq_word = 3'($urandom());
+      s_xreq_pf_id = 12'($urandom());
+      s_xreq_owner = 5'($urandom());
+      s_xreq_owner_gen = 3'($urandom());
+      s_xreq_gen = $urandom_range(99) < 3 ? ctx_gen - 1'b1 : ctx_gen;
+      s_xreq_tgen = $urandom_range(99) < 3 ? xlat_tgen - 1'b1 : xlat_tgen;
+    end
+    if (!s_lread_valid && $urandom_range(99) < 15) begin
+      s_lread_valid = 1'b1;
+      s_lread_line = {8'h0, line_at(1000 + $urandom_range(120))};
+      s_lread_word = 3'($urandom());
+      s_lread_owner = 5'($urandom());
+      s_lread_owner_gen = 3'($urandom());
+      s_lread_gen = $urandom_range(99) < 3 ? ctx_gen - 1'b1 : ctx_gen;
+    end
+    pick = $urandom_range(999);
+    if (pick < 4) begin
+      ctx_switch = 1'b1;
+      ctx_gen = ctx_gen + 1'b1;
+      s_xreq_gen = ctx_gen - 1'b1;
+    end else if (pick < 8) begin
+      xlat_flush = 1'b1;
+      xlat_tgen  = xlat_tgen + 1'b1;
+    end else if (pick < 10) begin
+      xlat_flush = 1'b1;
+    end
+    tick();
+  end
+  s_xreq_valid = 1'b0;
+  s_lread_valid = 1'b0;
+  ready_pct = 100;
+  error_pct = 0;
+  bogus_pct = 0;
+  ticks(lat_hi + 20);
+  expect_total("random value reads issued", `MPF_CNT_ISSUE_VREAD, 20, cycles);
+  expect_total("random prefetches issued", `MPF_CNT_ISSUE_PF_L2, 10, cycles);
+  end_case("random");
+endtask
+
+task automatic run_cases();
+  case_prefetch_l1();
+  case_read_waits();
+  case_join_on_answer();
+  case_withdraw();
+  case_vbuf_full();
+  case_filter_window();
+  case_ort_full();
+  case_errors_unmatched();
+  case_random(4000, 100, 2, 8);
+  case_random(4000, 50, 5, 40);
+  case_random(4000, 20, 1, 3);
+endtask

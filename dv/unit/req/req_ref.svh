@@ -1,0 +1,395 @@
+// Cycle reference of mpf_req, written from the request-path sections of
+// interface.rst and from req.rst. It sees the same inputs as the unit and
+// predicts every output for the next cycle.
+
+typedef struct {
+  int unsigned kind;
+  bit [`MPF_PA_LINE_W-1:0] line;
+  int unsigned tag;
+  bit [`MPF_PF_ID_W-1:0] pf_id;
+} ref_req_t;
+
+typedef struct {
+  bit valid;
+  bit issued;
+  bit stale;
+  bit [`MPF_PA_LINE_W-1:0] pa;
+  bit [`MPF_VA_LINE_W-1:0] va;
+} ref_read_t;
+
+typedef struct {
+  int unsigned state;
+  bit owner;
+  int unsigned read;
+  int unsigned slot;
+  int unsigned word;
+  bit [`MPF_CHASE_GEN_W-1:0] gen;
+  int unsigned reason;
+  bit full;
+} ref_waiter_t;
+
+localparam int RefIdle = 0;
+localparam int RefRead = 1;
+localparam int RefWord = 2;
+localparam int RefNote = 3;
+
+// state
+bit [`MPF_PA_LINE_W-1:0] ref_window[$];
+ref_req_t ref_queue[$];
+ref_read_t ref_reads[`MPF_ORT_ENTRIES];
+bit ref_slot_valid[`MPF_VBUF_ENTRIES];
+bit [`MPF_PA_LINE_W-1:0] ref_slot_pa[`MPF_VBUF_ENTRIES];
+bit [`MPF_VA_LINE_W-1:0] ref_slot_va[`MPF_VBUF_ENTRIES];
+bit [`MPF_LINE_W-1:0] ref_slot_data[`MPF_VBUF_ENTRIES];
+int unsigned ref_slot_ptr;
+ref_waiter_t ref_wait[`MPF_CHASE_ENTRIES];
+bit [`MPF_TGEN_W-1:0] ref_tgen_last;
+
+// registered outputs
+bit ref_word_valid;
+int unsigned ref_word_owner;
+bit [`MPF_CHASE_GEN_W-1:0] ref_word_gen;
+bit [`MPF_WORD_W-1:0] ref_word_data;
+bit ref_note_valid;
+int unsigned ref_note_owner;
+bit [`MPF_CHASE_GEN_W-1:0] ref_note_gen;
+int unsigned ref_note_reason;
+bit ref_note_full;
+bit ref_issue_valid;
+int unsigned ref_issue_kind;
+bit [`MPF_PF_ID_W-1:0] ref_issue_pf_id;
+int unsigned ref_cnt[`MPF_NUM_CNT];
+
+// totals over a run, for the cases that must reach a condition
+longint ref_total[`MPF_NUM_CNT];
+
+function automatic void ref_reset();
+  ref_window.delete();
+  ref_queue.delete();
+  foreach (ref_reads[i]) ref_reads[i] = '{default: 0};
+  foreach (ref_slot_valid[i]) ref_slot_valid[i] = 1'b0;
+  ref_slot_ptr = 0;
+  foreach (ref_wait[i]) ref_wait[i].state = RefIdle;
+  ref_tgen_last   = '0;
+  ref_word_valid  = 1'b0;
+  ref_note_valid  = 1'b0;
+  ref_issue_valid = 1'b0;
+  foreach (ref_cnt[i]) ref_cnt[i] = 0;
+endfunction
+
+function automatic bit ref_flush_off(bit flush, bit [`MPF_TGEN_W-1:0] tgen);
+  return flush && tgen == ref_tgen_last;
+endfunction
+
+function automatic bit ref_in_window(bit [`MPF_PA_LINE_W-1:0] line);
+  foreach (ref_window[i]) if (ref_window[i] == line) return 1'b1;
+  return 1'b0;
+endfunction
+
+// inputs of one cycle
+typedef struct {
+  bit switch_event;
+  bit [`MPF_GEN_W-1:0] gen;
+  bit flush;
+  bit [`MPF_TGEN_W-1:0] tgen;
+  bit x_valid;
+  int unsigned x_kind;
+  bit [`MPF_PA_LINE_W-1:0] x_pa;
+  bit [`MPF_VA_LINE_W-1:0] x_va;
+  int unsigned x_word;
+  bit [`MPF_PF_ID_W-1:0] x_pf_id;
+  bit [`MPF_GEN_W-1:0] x_gen;
+  bit [`MPF_TGEN_W-1:0] x_tgen;
+  int unsigned x_owner;
+  bit [`MPF_CHASE_GEN_W-1:0] x_owner_gen;
+  bit l_valid;
+  bit [`MPF_VA_LINE_W-1:0] l_line;
+  int unsigned l_word;
+  int unsigned l_owner;
+  bit [`MPF_CHASE_GEN_W-1:0] l_owner_gen;
+  bit [`MPF_GEN_W-1:0] l_gen;
+  bit req_ready;
+  bit r_valid;
+  int unsigned r_tag;
+  bit [`MPF_PA_LINE_W-1:0] r_line;
+  bit [`MPF_LINE_W-1:0] r_data;
+  bit r_error;
+} ref_in_t;
+
+function automatic bit ref_xreq_ready(ref_in_t in);
+  return !(in.switch_event || in.flush) && ref_queue.size() < 2;
+endfunction
+
+function automatic bit ref_lread_ready(ref_in_t in);
+  return !(in.switch_event || in.flush);
+endfunction
+
+function automatic bit ref_req_valid(ref_in_t in);
+  return ref_queue.size() > 0 && !ref_flush_off(in.flush, in.tgen);
+endfunction
+
+// outcome given to a waiter that joins a read answered in the same cycle
+function automatic void ref_join(inout ref_waiter_t waiter, input int unsigned read,
+                                 input bit answered, input bit cached, input int unsigned slot,
+                                 input bit error);
+  if (answered && cached) begin
+    waiter.state = RefWord;
+    waiter.slot  = slot;
+  end else if (answered) begin
+    waiter.state  = RefNote;
+    waiter.reason = error ? `MPF_NOTE_L2_ERR : `MPF_NOTE_OTHER;
+    waiter.full   = !error;
+  end else begin
+    waiter.state = RefRead;
+    waiter.read  = read;
+  end
+endfunction
+
+function automatic void ref_step(ref_in_t in);
+  bit withdraw = in.switch_event || in.flush;
+  bit flush_tlb = in.flush && in.tgen != ref_tgen_last;
+  bit flush_off = in.flush && !flush_tlb;
+  bit head_fire = ref_req_valid(in) && in.req_ready;
+  int unsigned head_tag = ref_queue.size() > 0 ? ref_queue[0].tag : 0;
+  bit head_read = head_fire && ref_queue[0].kind == `MPF_REQ_VREAD;
+  int unsigned withdrawn = 0;
+  int unsigned cnt[`MPF_NUM_CNT];
+  ref_waiter_t next_wait[`MPF_CHASE_ENTRIES];
+  bit pinned[`MPF_VBUF_ENTRIES];
+  bit x_fire, x_stale, x_tlb_stale, x_live, x_read;
+  bit x_slot_hit, x_read_hit, hit;
+  int unsigned x_slot, x_read_index, alloc;
+  bit l_fire, l_live, l_slot_hit, l_read_hit;
+  int unsigned l_slot, l_read_index;
+  bit r_known, r_live, r_cached, found;
+  int unsigned victim;
+  bit read_dup, read_full, read_issue, push;
+  int owner_pick, word_pick, note_pick;
+
+  foreach (cnt[i]) cnt[i] = 0;
+  next_wait = ref_wait;
+
+  // translated request
+  x_fire = in.x_valid && ref_xreq_ready(in);
+  x_read = in.x_kind == `MPF_REQ_VREAD;
+  x_stale = x_fire && in.x_gen != in.gen;
+  x_tlb_stale = x_fire && !x_stale && in.x_tgen != in.tgen;
+  x_live = x_fire && !x_stale && !x_tlb_stale;
+  x_slot_hit = 1'b0;
+  x_slot = 0;
+  for (int s = `MPF_VBUF_ENTRIES - 1; s >= 0; s--)
+  if (ref_slot_valid[s] && ref_slot_pa[s] == in.x_pa) begin
+    x_slot_hit = 1'b1;
+    x_slot = s;
+  end
+  x_read_hit   = 1'b0;
+  x_read_index = 0;
+  for (int i = `MPF_ORT_ENTRIES - 1; i >= 0; i--)
+  if (ref_reads[i].valid && !ref_reads[i].stale && ref_reads[i].pa == in.x_pa) begin
+    x_read_hit   = 1'b1;
+    x_read_index = i;
+  end
+  alloc = `MPF_ORT_ENTRIES;
+  for (int i = `MPF_ORT_ENTRIES - 1; i >= 0; i--) if (!ref_reads[i].valid) alloc = i;
+  hit = ref_in_window(in.x_pa);
+
+  // local read
+  l_fire = in.l_valid && ref_lread_ready(in);
+  l_live = l_fire && in.l_gen == in.gen;
+  l_slot_hit = 1'b0;
+  l_slot = 0;
+  for (int s = `MPF_VBUF_ENTRIES - 1; s >= 0; s--)
+  if (ref_slot_valid[s] && ref_slot_va[s] == in.l_line) begin
+    l_slot_hit = 1'b1;
+    l_slot = s;
+  end
+  l_read_hit   = 1'b0;
+  l_read_index = 0;
+  for (int i = `MPF_ORT_ENTRIES - 1; i >= 0; i--)
+  if (ref_reads[i].valid && !ref_reads[i].stale && ref_reads[i].va == in.l_line) begin
+    l_read_hit   = 1'b1;
+    l_read_index = i;
+  end
+
+  // answer
+  r_known = in.r_valid && ref_reads[in.r_tag].valid && ref_reads[in.r_tag].issued &&
+      ref_reads[in.r_tag].pa == in.r_line;
+  r_live = r_known && !ref_reads[in.r_tag].stale;
+  foreach (pinned[s]) pinned[s] = 1'b0;
+  foreach (ref_wait[w]) if (ref_wait[w].state == RefWord) pinned[ref_wait[w].slot] = 1'b1;
+  if (x_live && x_read && x_slot_hit) pinned[x_slot] = 1'b1;
+  if (l_live && l_slot_hit) pinned[l_slot] = 1'b1;
+  found  = 1'b0;
+  victim = 0;
+  for (int k = `MPF_VBUF_ENTRIES - 1; k >= 0; k--)
+  if (!pinned[(ref_slot_ptr+k)%`MPF_VBUF_ENTRIES]) begin
+    found  = 1'b1;
+    victim = (ref_slot_ptr + k) % `MPF_VBUF_ENTRIES;
+  end
+  r_cached = r_live && !in.r_error && found;
+  if (in.r_valid && !r_live) cnt[`MPF_CNT_DROP_RSP_UNMATCHED]++;
+  if (r_live && in.r_error) cnt[`MPF_CNT_DROP_L2_ERR]++;
+
+  // waiting reads move on the answer or on a withdrawal
+  foreach (ref_wait[w]) begin
+    if (ref_wait[w].state == RefRead && r_live && ref_wait[w].read == in.r_tag) begin
+      ref_join(next_wait[w], in.r_tag, 1'b1, r_cached, victim, in.r_error);
+    end else if (ref_wait[w].state == RefRead && withdraw && !ref_reads[ref_wait[w].read].issued &&
+                 !(head_read && head_tag == ref_wait[w].read)) begin
+      next_wait[w].state  = RefNote;
+      next_wait[w].reason = `MPF_NOTE_OTHER;
+      next_wait[w].full   = 1'b0;
+    end
+  end
+
+  // delivery, owners first, lowest entry first
+  owner_pick = -1;
+  word_pick  = -1;
+  note_pick  = -1;
+  for (int w = `MPF_CHASE_ENTRIES - 1; w >= 0; w--) begin
+    if (ref_wait[w].state == RefWord && ref_wait[w].owner) owner_pick = w;
+    if (ref_wait[w].state == RefWord) word_pick = w;
+    if (ref_wait[w].state == RefNote) note_pick = w;
+  end
+  if (owner_pick >= 0) word_pick = owner_pick;
+  if (in.switch_event) begin
+    word_pick = -1;
+    note_pick = -1;
+  end
+  ref_word_valid = word_pick >= 0;
+  if (word_pick >= 0) begin
+    ref_word_owner = word_pick;
+    ref_word_gen   = ref_wait[word_pick].gen;
+    ref_word_data  = ref_slot_data[ref_wait[word_pick].slot][ref_wait[word_pick].word*64+:64];
+    if (next_wait[word_pick].state == RefWord && ref_wait[word_pick].state == RefWord)
+      next_wait[word_pick].state = RefIdle;
+  end
+  if (ref_note_valid && ref_note_full) cnt[`MPF_CNT_DROP_VBUF_FULL]++;
+  ref_note_valid = note_pick >= 0;
+  if (note_pick >= 0) begin
+    ref_note_owner = note_pick;
+    ref_note_gen = ref_wait[note_pick].gen;
+    ref_note_reason = ref_wait[note_pick].reason;
+    ref_note_full = ref_wait[note_pick].full;
+    if (next_wait[note_pick].state == RefNote && ref_wait[note_pick].state == RefNote)
+      next_wait[note_pick].state = RefIdle;
+  end
+
+  // local read outcome
+  if (l_fire && !l_live) cnt[`MPF_CNT_DROP_STALE]++;
+  if (l_live) begin
+    ref_waiter_t waiter = next_wait[in.l_owner];
+    waiter.owner = 1'b0;
+    waiter.gen   = in.l_owner_gen;
+    waiter.word  = in.l_word;
+    waiter.full  = 1'b0;
+    if (l_slot_hit) begin
+      waiter.state = RefWord;
+      waiter.slot  = l_slot;
+    end else if (l_read_hit) begin
+      ref_join(waiter, l_read_index, r_live && in.r_tag == l_read_index, r_cached, victim,
+               in.r_error);
+    end else begin
+      waiter.state  = RefNote;
+      waiter.reason = `MPF_NOTE_OTHER;
+    end
+    next_wait[in.l_owner] = waiter;
+  end
+
+  // translated request outcome
+  read_dup = 1'b0;
+  read_full = 1'b0;
+  read_issue = 1'b0;
+  push = 1'b0;
+  if (x_stale) cnt[`MPF_CNT_DROP_STALE]++;
+  if (x_tlb_stale) cnt[`MPF_CNT_DROP_TLB_STALE]++;
+  if (x_live && !x_read) begin
+    if (hit) cnt[`MPF_CNT_DROP_FILTER]++;
+    else push = 1'b1;
+  end
+  if (x_fire && x_read && !x_stale) begin
+    ref_waiter_t waiter = next_wait[in.x_owner];
+    waiter.owner = 1'b0;
+    waiter.gen = in.x_owner_gen;
+    waiter.word = in.x_word;
+    waiter.full = 1'b0;
+    waiter.state = RefNote;
+    waiter.reason = `MPF_NOTE_OTHER;
+    if (x_tlb_stale) begin
+    end else if (x_slot_hit) begin
+      waiter.state = RefWord;
+      waiter.slot  = x_slot;
+    end else if (x_read_hit) begin
+      ref_join(waiter, x_read_index, r_live && in.r_tag == x_read_index, r_cached, victim,
+               in.r_error);
+    end else if (hit) begin
+      read_dup = 1'b1;
+      waiter.reason = `MPF_NOTE_DUP;
+      cnt[`MPF_CNT_DROP_FILTER]++;
+    end else if (alloc == `MPF_ORT_ENTRIES) begin
+      read_full = 1'b1;
+      cnt[`MPF_CNT_DROP_ORT_FULL]++;
+    end else begin
+      read_issue = 1'b1;
+      push = 1'b1;
+      waiter.owner = 1'b1;
+      waiter.state = RefRead;
+      waiter.read = alloc;
+    end
+    next_wait[in.x_owner] = waiter;
+  end
+
+  // read table
+  if (head_read) ref_reads[head_tag].issued = 1'b1;
+  for (int i = 0; i < `MPF_ORT_ENTRIES; i++) begin
+    if (in.switch_event && ref_reads[i].valid) ref_reads[i].stale = 1'b1;
+    if (r_known && in.r_tag == i) ref_reads[i].valid = 1'b0;
+    if (withdraw && ref_reads[i].valid && !ref_reads[i].issued) ref_reads[i].valid = 1'b0;
+  end
+  if (read_issue) ref_reads[alloc] = '{1'b1, 1'b0, 1'b0, in.x_pa, in.x_va};
+
+  // value buffer; a flush still writes the data of the answer it caches
+  if (r_cached) begin
+    ref_slot_pa[victim]   = in.r_line;
+    ref_slot_va[victim]   = ref_reads[in.r_tag].va;
+    ref_slot_data[victim] = in.r_data;
+  end
+  if (withdraw) begin
+    foreach (ref_slot_valid[s]) ref_slot_valid[s] = 1'b0;
+  end else if (r_cached) begin
+    ref_slot_valid[victim] = 1'b1;
+    ref_slot_ptr = (victim + 1) % `MPF_VBUF_ENTRIES;
+  end
+
+  // waiters
+  if (in.switch_event) foreach (next_wait[w]) next_wait[w].state = RefIdle;
+  ref_wait = next_wait;
+
+  // output queue and window
+  ref_issue_valid = head_fire;
+  if (head_fire) begin
+    ref_issue_kind  = ref_queue[0].kind;
+    ref_issue_pf_id = ref_queue[0].pf_id;
+    if (ref_queue[0].kind == `MPF_REQ_PF_L2) cnt[`MPF_CNT_ISSUE_PF_L2]++;
+    if (ref_queue[0].kind == `MPF_REQ_PF_L1) cnt[`MPF_CNT_ISSUE_PF_L1]++;
+    if (ref_queue[0].kind == `MPF_REQ_VREAD) cnt[`MPF_CNT_ISSUE_VREAD]++;
+    void'(ref_queue.pop_front());
+  end
+  if (withdraw) begin
+    withdrawn = ref_queue.size();
+    ref_queue.delete();
+    if (!in.switch_event && flush_tlb) cnt[`MPF_CNT_DROP_TLB_STALE] += withdrawn;
+    else cnt[`MPF_CNT_DROP_WITHDRAW] += withdrawn;
+  end
+  if (push) begin
+    ref_queue.push_back('{in.x_kind, in.x_pa, read_issue ? alloc : 0, in.x_pf_id});
+    ref_window.push_back(in.x_pa);
+    if (ref_window.size() > `MPF_FILTER_ENTRIES) void'(ref_window.pop_front());
+  end
+
+  ref_tgen_last = in.tgen;
+  foreach (ref_cnt[i]) begin
+    ref_cnt[i] = cnt[i];
+    ref_total[i] += cnt[i];
+  end
+endfunction
