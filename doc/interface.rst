@@ -563,6 +563,25 @@ because a walk slot is reused only after its answer. The ASID may change only
 together with a context switch, since the micro-TLB holds translations of one
 ASID.
 
+Translation disabled
+~~~~~~~~~~~~~~~~~~~~
+
+While ``s_ctx_xlat_en`` is low every candidate fails check 3. A request that
+has already been translated is withdrawn as well:
+
+* A request in the ``mpf_xlat`` output register is withdrawn in every cycle in
+  which ``s_ctx_xlat_en`` is low and is counted as ``DROP_XLAT_OFF``.
+* Requests in the ``mpf_req`` output queue are withdrawn in the cycle after
+  the enable falls and are counted as ``DROP_WITHDRAW``. ``m_l2_req_valid`` is
+  low in that cycle.
+
+A withdrawn value read gets notice ``OTHER`` and frees its read-table entry.
+Let cycle T be the first cycle in which ``s_ctx_xlat_en`` is low at the clock
+edge, and cycle U the first later cycle in which it is high again. A transfer
+on ``m_l2_req`` can still complete in cycle T. No transfer completes in cycles
+T+1 to U+1. Reads that the L2 accepted before cycle T+1 are answered and
+delivered as usual.
+
 Value reads
 ~~~~~~~~~~~
 
@@ -573,6 +592,12 @@ its read-table index as ``m_l2_req_tag``. The L2 must answer every value read
 it accepts, in any order. An answer is matched on tag and echoed line. One that
 matches no live read is discarded (``DROP_RSP_UNMATCHED``). An answer with
 ``m_l2_rsp_error`` ends the chains waiting on it (``DROP_L2_ERR``).
+
+An answered line is kept in a four-line value buffer only while a slot is
+free of words still to be delivered. When all four slots are held, the line
+is not kept and every chase entry waiting on it gets notice ``OTHER``. Each
+such notice is counted once as ``DROP_VBUF_FULL``, one cycle after it leaves
+on the notice port.
 
 Filter and output queue
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -585,7 +610,13 @@ the others are dropped. A value read meeting a prefetch of its line already
 in the filter is dropped the same way, and its chain ends.
 
 Issued requests are counted by type (``ISSUE_PF_L2``, ``ISSUE_PF_L1``,
-``ISSUE_VREAD``) when the L2 accepts them.
+``ISSUE_VREAD``) when the L2 accepts them. A request waiting in the output
+queue is withdrawn without a transfer by a context switch, a TLB flush or
+translation being turned off. The head can still transfer in the cycle of a
+context switch, but not in the cycle in which ``mpf_req`` sees a TLB flush or
+translation turned off. ``DROP_WITHDRAW`` counts requests withdrawn by a
+context switch or by translation turned off, and ``DROP_TLB_STALE`` those
+withdrawn by a TLB flush.
 
 Prefetch identifier
 ~~~~~~~~~~~~~~~~~~~

@@ -77,9 +77,6 @@ Design
    * - Micro-TLB not tagged with the ASID
      - The micro-TLB assumes the ASID changes only with a context switch
        event, as ``interface.rst`` requires of the core.
-   * - Output register of ``mpf_xlat`` and translation enable
-     - A request already in the ``mpf_xlat`` output register when
-       ``s_ctx_xlat_en`` falls can still issue, one request at most.
    * - Chain-select flips not counted when lost
      - Each link bank queues up to 8 flips toward the dependence table. A
        flip lost to a full queue is not counted, because no counter index
@@ -103,10 +100,6 @@ Design
      - The first value read of a new context to a line the old context
        requested within the filter window is dropped as a duplicate and
        ends its chain.
-   * - Uncounted notice when the value buffer is full
-     - When all four value-buffer lines are held with words still to
-       deliver, a waiting chase entry gets an ``OTHER`` notice that no
-       counter records.
    * - Link op queue push in a clear cycle
      - ``mpf_link_queue`` discards a push made in the cycle of a context
        switch. Whether ``mpf_link`` ever pushes then, and so whether an op
@@ -123,7 +116,7 @@ Verification
      - Reason
    * - Unit references written beside the RTL
      - The unit references of ``mpf_acc``, ``mpf_regs``, ``mpf_dep``,
-       ``mpf_link``, ``mpf_stride`` and ``mpf_xlat`` were written by the
+       ``mpf_link``, ``mpf_stride``, ``mpf_xlat`` and ``mpf_req`` were written by the
        designer of each unit from the specification. The top-level model is
        independent of the RTL.
    * - Completeness with chasing on
@@ -131,11 +124,12 @@ Verification
        are checked as allowed by the model but not as expected, so the
        top-level tests with chasing on check that every request is legal
        much more strongly than that nothing was lost.
-   * - ``mpf_req`` unit paths
-     - ``mpf_req`` has no testbench of its own. Prefetch-to-L1 through it, a
-       translated value read waiting on an outstanding read of its line, the
-       ``DROP_WITHDRAW`` count, all four value-buffer lines held, and
-       ``DROP_CHASE_EVT`` are not aimed at by any unit case.
+   * - ``DROP_CHASE_EVT`` in unit tests
+     - No unit case aims at a lost chase-to-link event.
+   * - ``mpf_xlat`` output register and translation off
+     - No directed unit case holds a request in the ``mpf_xlat`` output
+       register while ``s_ctx_xlat_en`` falls. The withdrawal is asserted in
+       ``mpf_xlat_checker`` but no test is known to reach it.
    * - Noise target missed on the ``rand_values`` trace
      - The noise target is met on the random-value test (``test-top-noise``,
        0 prefetches in 10,000 loads). On the ``rand_values`` trace, whose

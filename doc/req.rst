@@ -7,9 +7,12 @@ and returns the 8-byte word of each answered value read to its chase entry. A
 request accepted on ``s_xreq`` in cycle N is in the output queue at the end of
 cycle N and shows ``m_l2_req_valid`` in cycle N+1 when the queue was empty.
 
-The unit has two modules: ``mpf_req`` holds the read table, the value buffer,
+The unit has two modules. ``mpf_req`` holds the read table, the value buffer,
 the waiter table and the output queue, and ``mpf_req_filter`` holds the
-recent-line filter.
+recent-line filter. Lookups and answers are decided in the cycle they arrive,
+and the waiter table takes their outcome one cycle later, so a word or notice
+leaves on ``m_word`` or ``m_rnote`` no earlier than two cycles after its
+lookup or answer.
 
 Structures
 ----------
@@ -40,8 +43,12 @@ Structures
    * - Waiter table
      - 32
      - One slot per chase entry: state, owner flag, read-table index or
-       value-buffer index, word index ``VA[5:3]``, entry generation and notice
-       reason.
+       value-buffer index, word index ``VA[5:3]``, entry generation, notice
+       reason and a flag for a notice caused by a full value buffer.
+   * - Pending updates
+     - 3
+     - The outcome of this cycle's translated read, local read and answer, for
+       the waiter table in the next cycle.
 
 Every structure is in flops. The read table, the value buffer and the waiter
 table are searched in parallel with the filter.
@@ -50,7 +57,8 @@ Request entry
 -------------
 
 ``s_xreq_ready`` is high outside reset unless both output-queue entries are
-full or a context switch or TLB flush is in progress in this cycle. An
+full or a context switch or a flush line (``xlat_flush``) is high in this
+cycle. An
 accepted request is handled in one cycle. The checks run in the order of the
 table, and the first that applies decides.
 
@@ -84,7 +92,10 @@ table, and the first that applies decides.
        free read-table entry and becomes its owner.
      -
 
-Prefetches carry tag 0 and value reads carry their read-table index.
+Prefetches carry tag 0 and value reads carry their read-table index. The
+payload of every accepted request is written into the output-queue entry and
+read-table entry it would take, and only the valid bits wait for the filter
+and the read-table outcome.
 
 Local reads on ``s_lread`` are never refused outside a switch or flush cycle.
 One of an older context generation is dropped (``DROP_STALE``). Otherwise it
@@ -100,15 +111,18 @@ and issued and its physical line equals the echoed line. Every other answer is
 discarded and counted as ``DROP_RSP_UNMATCHED``. An answer that matches a
 stale entry frees the entry and is counted the same way.
 
-A good answer frees the entry, is written into the value buffer and moves
-every waiter of the entry to word delivery. An error answer frees the entry,
-is counted once as ``DROP_L2_ERR`` and gives every waiter notice ``L2_ERR``.
+A good answer frees the entry, is written into the value buffer and, in the
+next cycle, moves every waiter of the entry to word delivery. An error answer
+frees the entry, is counted once as ``DROP_L2_ERR`` and gives every waiter
+notice ``L2_ERR``.
 
-A buffer slot is pinned while a waiter still has a word to take from it, and
-while a lookup of the same cycle hits it. The answer goes to the first slot
-from the round-robin pointer that is not pinned. When all four are pinned the
-line is not kept and its waiters get notice ``OTHER``. A lookup in the cycle of
-an answer to the entry it hits takes the answer's outcome at once.
+A buffer slot is pinned while a waiter still has a word to take from it,
+while a pending update is about to make one, and while a lookup of the same
+cycle hits it. The answer goes to the first slot from the round-robin pointer
+that is not pinned. When all four are pinned the line is not kept, its
+waiters get notice ``OTHER``, and each of these notices is counted as
+``DROP_VBUF_FULL``. A lookup that joins a read answered in the same cycle
+takes the answer's outcome when its update reaches the waiter table.
 
 Delivery
 --------
@@ -132,34 +146,49 @@ The head of the queue drives ``m_l2_req`` and holds it until
 cycle, with the type and ``pf_id``, and increments ``ISSUE_PF_L2``,
 ``ISSUE_PF_L1`` or ``ISSUE_VREAD``.
 
-Context switch and TLB flush
-----------------------------
+Context switch, TLB flush and translation off
+---------------------------------------------
+
+``mpf_xlat`` raises ``xlat_flush`` for one cycle after a TLB flush, with
+``xlat_tgen`` advanced, and for one cycle after ``s_ctx_xlat_en`` falls, with
+``xlat_tgen`` unchanged. ``mpf_req`` keeps the previous ``xlat_tgen`` to tell
+the two apart. When both come in the same cycle it is handled as a TLB flush.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 36 36
+   :widths: 22 26 26 26
 
    * - State
      - Context switch (``ctx_switch``)
-     - TLB flush (``xlat_flush``)
+     - TLB flush
+     - Translation off
    * - Output queue
      - withdrawn, each request counted as ``DROP_WITHDRAW``
      - withdrawn, each request counted as ``DROP_TLB_STALE``
+     - withdrawn, each request counted as ``DROP_WITHDRAW``
+   * - Head of the queue in the event cycle
+     - can still transfer
+     - held back (``m_l2_req_valid`` low)
+     - held back (``m_l2_req_valid`` low)
    * - Read not yet issued
      - entry freed at once
+     - entry freed at once, its waiters get notice ``OTHER``
      - entry freed at once, its waiters get notice ``OTHER``
    * - Read accepted by the L2, including in this cycle
      - marked stale, freed by its answer
      - kept live
+     - kept live
    * - Value buffer
      - cleared
      - cleared (words already picked from it are still delivered)
-   * - Waiter table
+     - cleared (words already picked from it are still delivered)
+   * - Waiter table and pending updates
      - cleared
      - kept
+     - kept
 
-The head of the queue can still transfer in the cycle of the event. An answer
-in that cycle is matched against the read table as it was before the event.
+An answer in the event cycle is matched against the read table as it was
+before the event.
 
 Counters
 --------
@@ -179,7 +208,10 @@ Counters
    * - ``DROP_ORT_FULL``
      - Value read with no free read-table entry.
    * - ``DROP_WITHDRAW``
-     - Request withdrawn by a context switch.
+     - Request withdrawn by a context switch or by translation turned off.
+   * - ``DROP_VBUF_FULL``
+     - Notice ``OTHER`` to a waiter whose line was not kept because every
+       value-buffer slot was pinned, counted when the notice leaves.
    * - ``DROP_RSP_UNMATCHED``
      - Answer matching no live read, including answers to stale reads.
    * - ``DROP_L2_ERR``
@@ -194,9 +226,63 @@ Assertions
 
 ``rtl/sva/mpf_req_checker.sv`` is bound to every instance and checks that
 ``m_l2_req`` holds its payload until accepted except after a switch or flush,
-that the output queue neither overflows nor leaves a hole, that a request
-entering the queue shows ``m_l2_req_valid`` in the next cycle, that no line enters
+that ``m_l2_req_valid`` is low while ``xlat_flush`` is high, that the output
+queue neither overflows nor leaves a hole, that a request entering the queue
+shows ``m_l2_req_valid`` in the next cycle unless a flush line withdraws it,
+that no line enters
 the queue twice within a 64-request window (kept by the checker itself), that
 nothing of an older context or TLB generation enters the queue, that no two
 live read-table entries share a line and that a live read has at most one
 owner.
+
+Unit test
+---------
+
+``make test-unit-req`` runs ``dv/unit/req/run.sh``, which builds the
+testbench in ``dv/unit/req/`` with Verilator, assertions on and random initial
+state, and ends with an ``N passed, N failed`` line (``SEED`` selects the
+seed, 1 by default). The testbench holds a cycle reference of the unit,
+written from this document and from the request-path sections of
+``interface.rst``. In every cycle it compares every output of the unit with
+the reference: both ready signals, the ``m_l2_req`` valid and payload, words,
+notices, issue events and all counter increments. It also checks on its own
+that no line leaves on ``m_l2_req`` twice within 64 transfers between two
+withdrawals. The L2 model accepts requests with a set probability and answers
+value reads after a random latency, with optional error answers and answers
+that match nothing. A case passes when it ends without a mismatch and its
+counter totals are in the stated range.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - Stimulus
+   * - ``prefetch_l1``
+     - Prefetch-to-L1 and prefetch-to-L2 through the unit, then a repeat of the
+       first line, which the filter drops
+   * - ``read_waits``
+     - A translated value read and a local read join an outstanding read of
+       their line and are served after its owner, then a read is served from
+       the value buffer
+   * - ``join_on_answer``
+     - A read joins a line in the cycle of its answer, once with a good answer
+       and once with an error answer
+   * - ``withdraw``
+     - Output queue full with the L2 not ready, withdrawn by a context
+       switch, by a TLB flush and by translation turned off
+   * - ``vbuf_full``
+     - Five lines with 30 waiters answered back to back, so the fifth answer
+       finds every slot pinned (``DROP_VBUF_FULL``)
+   * - ``filter_window``
+     - 64 distinct lines, then repeats inside and just outside the window
+   * - ``ort_full``
+     - 17 value reads with none answered, then a read after one answer
+   * - ``errors_unmatched``
+     - Error answer, answers with a wrong line or tag, a repeated answer and
+       an answer to a read made stale by a context switch
+   * - ``random`` (three runs)
+     - 4,000 cycles of value reads, local reads and prefetches over 121 lines,
+       with stale generations, switches, flushes and translation off, at L2
+       readiness 100, 50 and 20 percent and answer latencies of 2 to 8, 5 to
+       40 and 1 to 3 cycles

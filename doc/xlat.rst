@@ -244,11 +244,12 @@ The output register drives ``m_xreq_*``. The fields are the request type,
 ``pf_id`` (0 for value reads), ``gen``, ``tgen`` (the translation generation
 in force when the request was loaded), and ``owner`` and ``owner_gen`` (0 for
 prefetches). The payload never changes while the request waits. ``m_xreq_valid``
-is the register's valid bit gated by ``gen == ctx_gen`` and
-``tgen == m_tgen``, so a request that goes stale while it waits falls without
-a handshake and is dropped at the next edge. It is counted as ``DROP_STALE``
-when its generation is old and as ``DROP_TLB_STALE`` (with a notice for a value
-read) when only its translation generation is old.
+is the register's valid bit gated by ``gen == ctx_gen``, ``tgen == m_tgen``
+and ``s_ctx_xlat_en``, so a request that goes stale while it waits, or that
+waits while translation is off, falls without a handshake and is dropped at
+the next edge. It is counted as ``DROP_STALE`` when its generation is old, as
+``DROP_TLB_STALE`` when only its translation generation is old, and as
+``DROP_XLAT_OFF`` otherwise. A value read dropped here gets notice ``OTHER``.
 
 Drop notices
 ------------
@@ -268,12 +269,22 @@ TLB flush
 increments and ``m_flush`` is high for the following cycle. At the same edge
 the micro-TLB is cleared, both walk slots are marked stale, and every miss
 queue entry, including one parked in the flush cycle, is marked dead. A walk
-answer arriving in the flush cycle is discarded. A request waiting in the
-output register can still be taken by ``mpf_req`` in the flush cycle. From the
+answer arriving in the flush cycle is discarded. ``mpf_req`` takes no request
+while ``m_flush`` is high. From the
 next cycle on, a request with the old ``tgen`` falls and is dropped, and that
 includes one loaded in the flush cycle, which used the old micro-TLB. Dead miss queue entries drain one per
 cycle as ``DROP_TLB_STALE``. Nothing is held back in the flush cycle, so the
 cost of a flush is the walks that follow it.
+
+Translation off
+---------------
+
+``s_ctx_xlat_en`` is used as it arrives by check 3, by the replay of the miss
+queue head and by the output register gate, so nothing is loaded or offered
+to ``mpf_req`` in a cycle in which it is low. It is also registered, and in
+the cycle after it falls ``m_flush`` is high while ``m_tgen`` stays as it
+was. ``mpf_req`` withdraws its output queue on that pulse and tells it from a
+TLB flush by the unchanged ``m_tgen``. The micro-TLB and the walks are kept.
 
 Context switch
 --------------
@@ -325,7 +336,8 @@ Counters
        ``DROP_MISSQ``
      - Checks 2, 4, 5, 6 and 9
    * - ``DROP_XLAT_OFF``, ``DROP_FAULT``, ``DROP_PERM``
-     - Checks 3, 7 and 8, and the same at replay
+     - Checks 3, 7 and 8, and the same at replay. ``DROP_XLAT_OFF`` also counts
+       a request withdrawn from the output register while translation is off
    * - ``DROP_TLB_STALE``
      - Dead miss queue entries and requests whose ``tgen`` went stale in the
        output register
@@ -349,6 +361,7 @@ Assertions
      - Valid outputs and ``m_tlb_rsp_ready`` low in reset, ready high outside
    * - Output handshake
      - Payload stable while waiting, valid falls only on a stale generation
+       or with translation off, never valid with translation off
    * - Output content
      - Current ``gen`` and ``tgen``, canonical, non-null VPN, known type
    * - Translated

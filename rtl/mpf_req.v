@@ -130,6 +130,30 @@ module mpf_req (
   reg [`MPF_NOTE_W-1:0] wait_reason_reg[0:OWNERS-1];
   reg [OWNERS-1:0] wait_full_reg;
 
+  // waiter updates of the previous cycle
+  reg join_valid_reg;
+  reg [OWNER_W-1:0] join_owner_reg;
+  reg [`MPF_CHASE_GEN_W-1:0] join_gen_reg;
+  reg [2:0] join_word_reg;
+  reg join_first_reg;
+  reg [1:0] join_state_reg;
+  reg [VBUF_W-1:0] join_slot_reg;
+  reg [ORT_W-1:0] join_ort_reg;
+  reg [`MPF_NOTE_W-1:0] join_reason_reg;
+  reg local_valid_reg;
+  reg [OWNER_W-1:0] local_owner_reg;
+  reg [`MPF_CHASE_GEN_W-1:0] local_gen_reg;
+  reg [2:0] local_word_reg;
+  reg [1:0] local_state_reg;
+  reg [VBUF_W-1:0] local_slot_reg;
+  reg [ORT_W-1:0] local_ort_reg;
+  reg answer_valid_reg;
+  reg [ORT_W-1:0] answer_tag_reg;
+  reg answer_cached_reg;
+  reg [VBUF_W-1:0] answer_slot_reg;
+  reg [`MPF_NOTE_W-1:0] answer_reason_reg;
+  reg answer_full_reg;
+
   // output queue, entry 0 is the head
   reg [1:0] queue_valid_reg;
   reg [`MPF_REQ_TYPE_W-1:0] queue_type_reg[0:1];
@@ -190,8 +214,6 @@ module mpf_req (
   wire [OWNERS-1:0] ort_alloc_pick_all = lowest({{(OWNERS - ORTS) {1'b0}}, ~ort_valid_reg});
   wire [VBUFS-1:0] xreq_vbuf_pick = xreq_vbuf_pick_all[VBUFS-1:0];
   wire [VBUFS-1:0] lread_vbuf_pick = lread_vbuf_pick_all[VBUFS-1:0];
-  wire [ORTS-1:0] xreq_ort_pick = xreq_ort_pick_all[ORTS-1:0];
-  wire [ORTS-1:0] lread_ort_pick = lread_ort_pick_all[ORTS-1:0];
   wire [VBUF_W-1:0] xreq_vbuf_index = encode(xreq_vbuf_pick_all) [VBUF_W-1:0];
   wire [VBUF_W-1:0] lread_vbuf_index = encode(lread_vbuf_pick_all) [VBUF_W-1:0];
   wire [ORT_W-1:0] xreq_ort_index = encode(xreq_ort_pick_all) [ORT_W-1:0];
@@ -226,13 +248,12 @@ module mpf_req (
   wire lread_vbuf = lread_live & (|lread_vbuf_match);
   wire lread_ort = lread_live & ~lread_vbuf & (|lread_ort_match);
 
-  // A flush line without a new TLB generation means translation was turned off. The
-  // head is held back in that cycle too, so nothing issues after the enable falls.
+  // A flush line without a new TLB generation means translation was turned off.
+  // The head is held back on either, so nothing translated before issues after.
   wire flush_tlb = xlat_flush & (xlat_tgen != tgen_last_reg);
-  wire flush_off = xlat_flush & ~flush_tlb;
 
   // head of the output queue
-  wire head_fire = rst_n & queue_valid_reg[0] & ~flush_off & m_l2_req_ready;
+  wire head_fire = rst_n & queue_valid_reg[0] & ~xlat_flush & m_l2_req_ready;
   wire head_read_fire = head_fire & (queue_type_reg[0] == `MPF_REQ_VREAD);
   wire withdraw = ctx_switch | xlat_flush;
   wire withdraw_tlb = ~ctx_switch & flush_tlb;
@@ -259,9 +280,9 @@ module mpf_req (
   wire rsp_error = rsp_live & m_l2_rsp_error;
   wire rsp_good = rsp_live & ~m_l2_rsp_error;
 
-  // A line with words still to deliver is pinned in the value buffer, and so
-  // is a line hit by this cycle's lookups. With every slot pinned the answer
-  // is not kept and its waiters get a notice instead.
+  // A line with words still to deliver is pinned in the value buffer, and so is
+  // a line that a lookup of this cycle or a pending update is about to use. With
+  // every slot pinned the answer is not kept and its waiters get a notice instead.
   reg [OWNERS-1:0] word_pending;
   reg [OWNERS-1:0] note_pending;
   reg [VBUFS-1:0] vbuf_pinned;
@@ -275,7 +296,11 @@ module mpf_req (
       note_pending[w] = wait_state_reg[w] == WAIT_NOTE;
     end
     for (s = 0; s < VBUFS; s = s + 1) begin
-      vbuf_pinned[s] = (read_vbuf & xreq_vbuf_pick[s]) | (lread_vbuf & lread_vbuf_pick[s]);
+      vbuf_pinned[s] = (read_vbuf & xreq_vbuf_pick[s]) | (lread_vbuf & lread_vbuf_pick[s]) |
+          (join_valid_reg & (join_state_reg == WAIT_WORD) & (join_slot_reg == s[VBUF_W-1:0])) |
+          (local_valid_reg & (local_state_reg == WAIT_WORD) &
+           (local_slot_reg == s[VBUF_W-1:0])) |
+          (answer_valid_reg & answer_cached_reg & (answer_slot_reg == s[VBUF_W-1:0]));
       for (w = 0; w < OWNERS; w = w + 1) begin
         vbuf_pinned[s] = vbuf_pinned[s] | (word_pending[w] & (wait_vbuf_reg[w] == s[VBUF_W-1:0]));
       end
@@ -299,7 +324,6 @@ module mpf_req (
   ) [VBUF_W-1:0];
 
   wire rsp_cached = rsp_good & vbuf_victim_found;
-  wire rsp_noted = rsp_live & ~rsp_cached;
   wire [`MPF_NOTE_W-1:0] rsp_reason = m_l2_rsp_error ? `MPF_NOTE_L2_ERR : `MPF_NOTE_OTHER;
   wire rsp_full = ~m_l2_rsp_error;
 
@@ -350,7 +374,9 @@ module mpf_req (
     end
   end
 
-  // read table
+  // read table, lines written into the free entry before the filter decides
+  wire line_write = xreq_fire & xreq_read & ~(&ort_valid_reg);
+
   always @(posedge clk) begin : p_ort_valid
     integer o;
 
@@ -379,7 +405,7 @@ module mpf_req (
   end
 
   always @(posedge clk) begin
-    if (read_issue) begin
+    if (line_write) begin
       ort_pa_line_reg[ort_alloc_index] <= s_xreq_pa_line;
       ort_va_line_reg[ort_alloc_index] <= s_xreq_va_line;
     end
@@ -406,104 +432,101 @@ module mpf_req (
     end
   end
 
-  // waiters
-  reg [ORTS-1:0] rsp_tag_onehot;
-
-  always @(*) begin : p_rsp_tag_onehot
-    integer i;
-
-    for (i = 0; i < ORTS; i = i + 1) begin
-      rsp_tag_onehot[i] = m_l2_rsp_tag == i[ORT_W-1:0];
+  // waiter updates, one cycle behind the lookups and answers
+  always @(posedge clk) begin
+    if (!rst_n || ctx_switch) begin
+      join_valid_reg   <= 1'b0;
+      local_valid_reg  <= 1'b0;
+      answer_valid_reg <= 1'b0;
+    end else begin
+      join_valid_reg   <= read_live | (xreq_tlb_stale & xreq_read);
+      local_valid_reg  <= lread_live;
+      answer_valid_reg <= rsp_live;
     end
   end
 
-  // outcome of a local read
-  wire lread_on_answer = |(lread_ort_pick & rsp_tag_onehot);
-  reg [1:0] lread_state;
-  reg [VBUF_W-1:0] lread_slot;
-  reg [`MPF_NOTE_W-1:0] lread_reason;
-  reg lread_full;
-
-  always @(*) begin
-    lread_state  = WAIT_NOTE;
-    lread_slot   = lread_vbuf_index;
-    lread_reason = `MPF_NOTE_OTHER;
-    lread_full   = 1'b0;
-    if (lread_vbuf) begin
-      lread_state = WAIT_WORD;
-    end else if (lread_ort & lread_on_answer & rsp_cached) begin
-      lread_state = WAIT_WORD;
-      lread_slot  = vbuf_victim;
-    end else if (lread_ort & lread_on_answer & rsp_noted) begin
-      lread_reason = rsp_reason;
-      lread_full   = rsp_full;
-    end else if (lread_ort) begin
-      lread_state = WAIT_ORT;
-    end
+  always @(posedge clk) begin
+    join_owner_reg    <= s_xreq_owner;
+    join_gen_reg      <= s_xreq_owner_gen;
+    join_word_reg     <= s_xreq_word;
+    join_first_reg    <= read_issue;
+    join_slot_reg     <= xreq_vbuf_index;
+    join_ort_reg      <= read_issue ? ort_alloc_index : xreq_ort_index;
+    join_reason_reg   <= read_dup ? `MPF_NOTE_DUP : `MPF_NOTE_OTHER;
+    join_state_reg    <= read_vbuf ? WAIT_WORD : (read_ort | read_issue) ? WAIT_ORT : WAIT_NOTE;
+    local_owner_reg   <= s_lread_owner;
+    local_gen_reg     <= s_lread_owner_gen;
+    local_word_reg    <= s_lread_word;
+    local_slot_reg    <= lread_vbuf_index;
+    local_ort_reg     <= lread_ort_index;
+    local_state_reg   <= lread_vbuf ? WAIT_WORD : lread_ort ? WAIT_ORT : WAIT_NOTE;
+    answer_tag_reg    <= m_l2_rsp_tag;
+    answer_cached_reg <= rsp_cached;
+    answer_slot_reg   <= vbuf_victim;
+    answer_reason_reg <= rsp_reason;
+    answer_full_reg   <= rsp_full;
   end
 
-  // outcome of a translated value read
-  wire xreq_on_answer = |(xreq_ort_pick & rsp_tag_onehot);
-  wire xreq_waits = read_live | (xreq_tlb_stale & xreq_read);
-  reg [1:0] xreq_state;
-  reg [VBUF_W-1:0] xreq_slot;
-  reg [ORT_W-1:0] xreq_ort;
-  reg [`MPF_NOTE_W-1:0] xreq_reason;
-  reg xreq_full;
-
-  always @(*) begin
-    xreq_state  = WAIT_NOTE;
-    xreq_slot   = xreq_vbuf_index;
-    xreq_ort    = read_issue ? ort_alloc_index : xreq_ort_index;
-    xreq_reason = read_dup ? `MPF_NOTE_DUP : `MPF_NOTE_OTHER;
-    xreq_full   = 1'b0;
-    if (read_vbuf) begin
-      xreq_state = WAIT_WORD;
-    end else if (read_ort & xreq_on_answer & rsp_cached) begin
-      xreq_state = WAIT_WORD;
-      xreq_slot  = vbuf_victim;
-    end else if (read_ort & xreq_on_answer & rsp_noted) begin
-      xreq_reason = rsp_reason;
-      xreq_full   = rsp_full;
-    end else if (read_ort | read_issue) begin
-      xreq_state = WAIT_ORT;
-    end
-  end
+  // A read that joined a line answered in the cycle of its lookup takes that
+  // answer now, because its waiter was not yet waiting when the answer came.
+  wire join_answered = answer_valid_reg & (join_state_reg == WAIT_ORT) &
+      (join_ort_reg == answer_tag_reg);
+  wire local_answered = answer_valid_reg & (local_state_reg == WAIT_ORT) &
+      (local_ort_reg == answer_tag_reg);
+  wire [1:0] answer_state = answer_cached_reg ? WAIT_WORD : WAIT_NOTE;
 
   always @(posedge clk) begin : p_wait_state
     integer w;
     reg on_answer;
+    reg dropped;
 
     for (w = 0; w < OWNERS; w = w + 1) begin
-      on_answer = (wait_state_reg[w] == WAIT_ORT) & (wait_ort_reg[w] == m_l2_rsp_tag);
+      on_answer = answer_valid_reg & (wait_state_reg[w] == WAIT_ORT) &
+          (wait_ort_reg[w] == answer_tag_reg);
+      dropped = (wait_state_reg[w] == WAIT_ORT) & ort_withdrawn[wait_ort_reg[w]];
       if (!rst_n || ctx_switch) begin
         wait_state_reg[w] <= WAIT_IDLE;
-      end else if (xreq_waits & (s_xreq_owner == w[OWNER_W-1:0])) begin
-        wait_state_reg[w]  <= xreq_state;
-        wait_owner_reg[w]  <= read_issue;
-        wait_gen_reg[w]    <= s_xreq_owner_gen;
-        wait_word_reg[w]   <= s_xreq_word;
-        wait_vbuf_reg[w]   <= xreq_slot;
-        wait_ort_reg[w]    <= xreq_ort;
-        wait_reason_reg[w] <= xreq_reason;
-        wait_full_reg[w]   <= xreq_full;
-      end else if (lread_live & (s_lread_owner == w[OWNER_W-1:0])) begin
-        wait_state_reg[w]  <= lread_state;
+      end else if (join_valid_reg & (join_owner_reg == w[OWNER_W-1:0])) begin
+        wait_owner_reg[w]  <= join_first_reg;
+        wait_gen_reg[w]    <= join_gen_reg;
+        wait_word_reg[w]   <= join_word_reg;
+        wait_ort_reg[w]    <= join_ort_reg;
+        wait_full_reg[w]   <= 1'b0;
+        wait_state_reg[w]  <= join_state_reg;
+        wait_vbuf_reg[w]   <= join_slot_reg;
+        wait_reason_reg[w] <= join_reason_reg;
+        if (join_answered) begin
+          wait_state_reg[w]  <= answer_state;
+          wait_vbuf_reg[w]   <= answer_slot_reg;
+          wait_reason_reg[w] <= answer_reason_reg;
+          wait_full_reg[w]   <= answer_full_reg;
+        end else if ((join_state_reg == WAIT_ORT) & ort_withdrawn[join_ort_reg]) begin
+          wait_state_reg[w]  <= WAIT_NOTE;
+          wait_reason_reg[w] <= `MPF_NOTE_OTHER;
+        end
+      end else if (local_valid_reg & (local_owner_reg == w[OWNER_W-1:0])) begin
         wait_owner_reg[w]  <= 1'b0;
-        wait_gen_reg[w]    <= s_lread_owner_gen;
-        wait_word_reg[w]   <= s_lread_word;
-        wait_vbuf_reg[w]   <= lread_slot;
-        wait_ort_reg[w]    <= lread_ort_index;
-        wait_reason_reg[w] <= lread_reason;
-        wait_full_reg[w]   <= lread_full;
-      end else if (on_answer & rsp_cached) begin
-        wait_state_reg[w] <= WAIT_WORD;
-        wait_vbuf_reg[w]  <= vbuf_victim;
-      end else if (on_answer & rsp_noted) begin
-        wait_state_reg[w]  <= WAIT_NOTE;
-        wait_reason_reg[w] <= rsp_reason;
-        wait_full_reg[w]   <= rsp_full;
-      end else if ((wait_state_reg[w] == WAIT_ORT) & ort_withdrawn[wait_ort_reg[w]]) begin
+        wait_gen_reg[w]    <= local_gen_reg;
+        wait_word_reg[w]   <= local_word_reg;
+        wait_ort_reg[w]    <= local_ort_reg;
+        wait_full_reg[w]   <= 1'b0;
+        wait_state_reg[w]  <= local_state_reg;
+        wait_vbuf_reg[w]   <= local_slot_reg;
+        wait_reason_reg[w] <= `MPF_NOTE_OTHER;
+        if (local_answered) begin
+          wait_state_reg[w]  <= answer_state;
+          wait_vbuf_reg[w]   <= answer_slot_reg;
+          wait_reason_reg[w] <= answer_reason_reg;
+          wait_full_reg[w]   <= answer_full_reg;
+        end else if ((local_state_reg == WAIT_ORT) & ort_withdrawn[local_ort_reg]) begin
+          wait_state_reg[w] <= WAIT_NOTE;
+        end
+      end else if (on_answer) begin
+        wait_state_reg[w]  <= answer_state;
+        wait_vbuf_reg[w]   <= answer_slot_reg;
+        wait_reason_reg[w] <= answer_reason_reg;
+        wait_full_reg[w]   <= answer_full_reg;
+      end else if (dropped) begin
         wait_state_reg[w]  <= WAIT_NOTE;
         wait_reason_reg[w] <= `MPF_NOTE_OTHER;
         wait_full_reg[w]   <= 1'b0;
@@ -533,8 +556,11 @@ module mpf_req (
     end
   end
 
-  // push into entry 0 when it will be empty after this cycle
+  // Every accepted request is written into the entry it would take, and only
+  // the valid bit waits for the filter, which keeps the filter lookup off the
+  // enables of the payload flops.
   wire push_head = ~queue_valid_reg[0] | (head_fire & ~queue_valid_reg[1]);
+  wire [ORT_W-1:0] queue_tag = xreq_read ? ort_alloc_index : {ORT_W{1'b0}};
 
   always @(posedge clk) begin
     if (head_fire) begin
@@ -543,16 +569,16 @@ module mpf_req (
       queue_tag_reg[0]   <= queue_tag_reg[1];
       queue_pf_id_reg[0] <= queue_pf_id_reg[1];
     end
-    if (push & push_head) begin
+    if (xreq_fire & push_head) begin
       queue_type_reg[0]  <= s_xreq_type;
       queue_line_reg[0]  <= s_xreq_pa_line;
-      queue_tag_reg[0]   <= read_issue ? ort_alloc_index : {ORT_W{1'b0}};
+      queue_tag_reg[0]   <= queue_tag;
       queue_pf_id_reg[0] <= s_xreq_pf_id;
     end
-    if (push & ~push_head) begin
+    if (xreq_fire & ~push_head) begin
       queue_type_reg[1]  <= s_xreq_type;
       queue_line_reg[1]  <= s_xreq_pa_line;
-      queue_tag_reg[1]   <= read_issue ? ort_alloc_index : {ORT_W{1'b0}};
+      queue_tag_reg[1]   <= queue_tag;
       queue_pf_id_reg[1] <= s_xreq_pf_id;
     end
   end
@@ -634,7 +660,7 @@ module mpf_req (
   assign s_xreq_ready      = rst_n & ~withdraw & ~queue_valid_reg[1];
   assign s_lread_ready     = rst_n & ~withdraw;
   assign m_l2_rsp_ready    = rst_n;
-  assign m_l2_req_valid    = rst_n & queue_valid_reg[0] & ~flush_off;
+  assign m_l2_req_valid    = rst_n & queue_valid_reg[0] & ~xlat_flush;
   assign m_l2_req_type     = queue_type_reg[0];
   assign m_l2_req_line     = queue_line_reg[0];
   assign m_l2_req_tag      = queue_tag_reg[0];

@@ -28,18 +28,11 @@ module mpf_req_checker (
 
   localparam logic [1:0] WAIT_ORT = 2'd1;
 
-  // a flush line without a new TLB generation is translation turned off
-  logic [`MPF_TGEN_W-1:0] tgen_last;
-  logic xlat_off;
-
-  always_ff @(posedge clk) tgen_last <= rst_n ? xlat_tgen : '0;
-  assign xlat_off = xlat_flush && xlat_tgen == tgen_last;
-
   // request channel
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_l2_req_valid && !m_l2_req_ready && !ctx_switch && !xlat_flush |=>
-      (m_l2_req_valid || xlat_off) && $stable(
+      (m_l2_req_valid || xlat_flush) && $stable(
       m_l2_req_type
   ) && $stable(
       m_l2_req_line
@@ -63,10 +56,10 @@ module mpf_req_checker (
   assert property (@(posedge clk) disable iff (!rst_n) m_l2_req_valid |-> q_valid[0]);
 
   a_queue_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) push |=> m_l2_req_valid || xlat_off);
+  assert property (@(posedge clk) disable iff (!rst_n) push |=> m_l2_req_valid || xlat_flush);
 
-  a_nothing_after_xlat_off :
-  assert property (@(posedge clk) disable iff (!rst_n) xlat_off |-> !m_l2_req_valid);
+  a_no_issue_on_flush_line :
+  assert property (@(posedge clk) disable iff (!rst_n) xlat_flush |-> !m_l2_req_valid);
 
   a_queue_current_gen :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -89,7 +89,8 @@ module mpf_xlat_checker #(
   a_rsp_ready_outside_reset :
   assert property (@(posedge clk) rst_n |-> m_tlb_rsp_ready);
 
-  // output handshake: the payload holds, valid falls only when the request went stale
+  // output handshake: the payload holds, valid falls only when the request went
+  // stale or translation was turned off
   a_xreq_stable :
   assert property (@(posedge clk) disable iff (!rst_n) m_xreq_valid && !m_xreq_ready |=> $stable(
       m_xreq_type
@@ -109,7 +110,10 @@ module mpf_xlat_checker #(
       m_xreq_owner
   ) && $stable(
       m_xreq_owner_gen
-  ) && (m_xreq_valid || m_xreq_gen != ctx_gen || m_xreq_tgen != tgen));
+  ) && (m_xreq_valid || m_xreq_gen != ctx_gen || m_xreq_tgen != tgen || !xlat_en));
+
+  a_xreq_xlat_on :
+  assert property (@(posedge clk) disable iff (!rst_n) m_xreq_valid |-> xlat_en);
 
   a_xreq_current :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -45,6 +45,19 @@ int unsigned ref_slot_ptr;
 ref_waiter_t ref_wait[`MPF_CHASE_ENTRIES];
 bit [`MPF_TGEN_W-1:0] ref_tgen_last;
 
+// Lookups and answers reach the waiters one cycle later. These hold them.
+bit ref_join_valid;
+int unsigned ref_join_owner;
+ref_waiter_t ref_join_wait;
+bit ref_local_valid;
+int unsigned ref_local_owner;
+ref_waiter_t ref_local_wait;
+bit ref_answer_valid;
+int unsigned ref_answer_tag;
+bit ref_answer_cached;
+int unsigned ref_answer_slot;
+bit ref_answer_error;
+
 // registered outputs
 bit ref_word_valid;
 int unsigned ref_word_owner;
@@ -70,15 +83,14 @@ function automatic void ref_reset();
   foreach (ref_slot_valid[i]) ref_slot_valid[i] = 1'b0;
   ref_slot_ptr = 0;
   foreach (ref_wait[i]) ref_wait[i].state = RefIdle;
-  ref_tgen_last   = '0;
-  ref_word_valid  = 1'b0;
-  ref_note_valid  = 1'b0;
+  ref_tgen_last = '0;
+  ref_join_valid = 1'b0;
+  ref_local_valid = 1'b0;
+  ref_answer_valid = 1'b0;
+  ref_word_valid = 1'b0;
+  ref_note_valid = 1'b0;
   ref_issue_valid = 1'b0;
   foreach (ref_cnt[i]) ref_cnt[i] = 0;
-endfunction
-
-function automatic bit ref_flush_off(bit flush, bit [`MPF_TGEN_W-1:0] tgen);
-  return flush && tgen == ref_tgen_last;
 endfunction
 
 function automatic bit ref_in_window(bit [`MPF_PA_LINE_W-1:0] line);
@@ -125,30 +137,24 @@ function automatic bit ref_lread_ready(ref_in_t in);
 endfunction
 
 function automatic bit ref_req_valid(ref_in_t in);
-  return ref_queue.size() > 0 && !ref_flush_off(in.flush, in.tgen);
+  return ref_queue.size() > 0 && !in.flush;
 endfunction
 
-// outcome given to a waiter that joins a read answered in the same cycle
-function automatic void ref_join(inout ref_waiter_t waiter, input int unsigned read,
-                                 input bit answered, input bit cached, input int unsigned slot,
-                                 input bit error);
-  if (answered && cached) begin
+// a waiter of a read answered in the previous cycle
+function automatic void ref_take_answer(inout ref_waiter_t waiter);
+  if (ref_answer_cached) begin
     waiter.state = RefWord;
-    waiter.slot  = slot;
-  end else if (answered) begin
-    waiter.state  = RefNote;
-    waiter.reason = error ? `MPF_NOTE_L2_ERR : `MPF_NOTE_OTHER;
-    waiter.full   = !error;
+    waiter.slot  = ref_answer_slot;
   end else begin
-    waiter.state = RefRead;
-    waiter.read  = read;
+    waiter.state  = RefNote;
+    waiter.reason = ref_answer_error ? `MPF_NOTE_L2_ERR : `MPF_NOTE_OTHER;
+    waiter.full   = !ref_answer_error;
   end
 endfunction
 
 function automatic void ref_step(ref_in_t in);
   bit withdraw = in.switch_event || in.flush;
   bit flush_tlb = in.flush && in.tgen != ref_tgen_last;
-  bit flush_off = in.flush && !flush_tlb;
   bit head_fire = ref_req_valid(in) && in.req_ready;
   int unsigned head_tag = ref_queue.size() > 0 ? ref_queue[0].tag : 0;
   bit head_read = head_fire && ref_queue[0].kind == `MPF_REQ_VREAD;
@@ -165,6 +171,7 @@ function automatic void ref_step(ref_in_t in);
   int unsigned victim;
   bit read_dup, read_full, read_issue, push;
   int owner_pick, word_pick, note_pick;
+  bit dropped[`MPF_ORT_ENTRIES];
 
   foreach (cnt[i]) cnt[i] = 0;
   next_wait = ref_wait;
@@ -217,6 +224,9 @@ function automatic void ref_step(ref_in_t in);
   r_live = r_known && !ref_reads[in.r_tag].stale;
   foreach (pinned[s]) pinned[s] = 1'b0;
   foreach (ref_wait[w]) if (ref_wait[w].state == RefWord) pinned[ref_wait[w].slot] = 1'b1;
+  if (ref_join_valid && ref_join_wait.state == RefWord) pinned[ref_join_wait.slot] = 1'b1;
+  if (ref_local_valid && ref_local_wait.state == RefWord) pinned[ref_local_wait.slot] = 1'b1;
+  if (ref_answer_valid && ref_answer_cached) pinned[ref_answer_slot] = 1'b1;
   if (x_live && x_read && x_slot_hit) pinned[x_slot] = 1'b1;
   if (l_live && l_slot_hit) pinned[l_slot] = 1'b1;
   found  = 1'b0;
@@ -230,12 +240,16 @@ function automatic void ref_step(ref_in_t in);
   if (in.r_valid && !r_live) cnt[`MPF_CNT_DROP_RSP_UNMATCHED]++;
   if (r_live && in.r_error) cnt[`MPF_CNT_DROP_L2_ERR]++;
 
-  // waiting reads move on the answer or on a withdrawal
+  // reads in the table that a withdrawal frees
+  foreach (dropped[i])
+  dropped[i] = withdraw && ref_reads[i].valid && !ref_reads[i].issued &&
+      !(head_read && head_tag == i);
+
+  // waiting reads move on the previous answer or on a withdrawal
   foreach (ref_wait[w]) begin
-    if (ref_wait[w].state == RefRead && r_live && ref_wait[w].read == in.r_tag) begin
-      ref_join(next_wait[w], in.r_tag, 1'b1, r_cached, victim, in.r_error);
-    end else if (ref_wait[w].state == RefRead && withdraw && !ref_reads[ref_wait[w].read].issued &&
-                 !(head_read && head_tag == ref_wait[w].read)) begin
+    if (ref_wait[w].state == RefRead && ref_answer_valid && ref_wait[w].read == ref_answer_tag) begin
+      ref_take_answer(next_wait[w]);
+    end else if (ref_wait[w].state == RefRead && dropped[ref_wait[w].read]) begin
       next_wait[w].state  = RefNote;
       next_wait[w].reason = `MPF_NOTE_OTHER;
       next_wait[w].full   = 1'b0;
@@ -275,25 +289,38 @@ function automatic void ref_step(ref_in_t in);
       next_wait[note_pick].state = RefIdle;
   end
 
+  // pending lookups reach their waiters, a translated read last
+  if (ref_local_valid) begin
+    ref_waiter_t waiter = ref_local_wait;
+    if (waiter.state == RefRead && ref_answer_valid && waiter.read == ref_answer_tag)
+      ref_take_answer(waiter);
+    else if (waiter.state == RefRead && dropped[waiter.read]) waiter.state = RefNote;
+    next_wait[ref_local_owner] = waiter;
+  end
+  if (ref_join_valid) begin
+    ref_waiter_t waiter = ref_join_wait;
+    if (waiter.state == RefRead && ref_answer_valid && waiter.read == ref_answer_tag)
+      ref_take_answer(waiter);
+    else if (waiter.state == RefRead && dropped[waiter.read]) waiter.state = RefNote;
+    next_wait[ref_join_owner] = waiter;
+  end
+
   // local read outcome
   if (l_fire && !l_live) cnt[`MPF_CNT_DROP_STALE]++;
-  if (l_live) begin
-    ref_waiter_t waiter = next_wait[in.l_owner];
-    waiter.owner = 1'b0;
-    waiter.gen   = in.l_owner_gen;
-    waiter.word  = in.l_word;
-    waiter.full  = 1'b0;
-    if (l_slot_hit) begin
-      waiter.state = RefWord;
-      waiter.slot  = l_slot;
-    end else if (l_read_hit) begin
-      ref_join(waiter, l_read_index, r_live && in.r_tag == l_read_index, r_cached, victim,
-               in.r_error);
-    end else begin
-      waiter.state  = RefNote;
-      waiter.reason = `MPF_NOTE_OTHER;
-    end
-    next_wait[in.l_owner] = waiter;
+  ref_local_valid = l_live && !in.switch_event;
+  ref_local_owner = in.l_owner;
+  ref_local_wait = '{default: 0};
+  ref_local_wait.gen = in.l_owner_gen;
+  ref_local_wait.word = in.l_word;
+  ref_local_wait.reason = `MPF_NOTE_OTHER;
+  if (l_slot_hit) begin
+    ref_local_wait.state = RefWord;
+    ref_local_wait.slot  = l_slot;
+  end else if (l_read_hit) begin
+    ref_local_wait.state = RefRead;
+    ref_local_wait.read  = l_read_index;
+  end else begin
+    ref_local_wait.state = RefNote;
   end
 
   // translated request outcome
@@ -307,24 +334,24 @@ function automatic void ref_step(ref_in_t in);
     if (hit) cnt[`MPF_CNT_DROP_FILTER]++;
     else push = 1'b1;
   end
-  if (x_fire && x_read && !x_stale) begin
-    ref_waiter_t waiter = next_wait[in.x_owner];
-    waiter.owner = 1'b0;
-    waiter.gen = in.x_owner_gen;
-    waiter.word = in.x_word;
-    waiter.full = 1'b0;
-    waiter.state = RefNote;
-    waiter.reason = `MPF_NOTE_OTHER;
+  ref_join_valid = x_fire && x_read && !x_stale;
+  ref_join_owner = in.x_owner;
+  ref_join_wait = '{default: 0};
+  ref_join_wait.gen = in.x_owner_gen;
+  ref_join_wait.word = in.x_word;
+  ref_join_wait.state = RefNote;
+  ref_join_wait.reason = `MPF_NOTE_OTHER;
+  if (ref_join_valid) begin
     if (x_tlb_stale) begin
     end else if (x_slot_hit) begin
-      waiter.state = RefWord;
-      waiter.slot  = x_slot;
+      ref_join_wait.state = RefWord;
+      ref_join_wait.slot  = x_slot;
     end else if (x_read_hit) begin
-      ref_join(waiter, x_read_index, r_live && in.r_tag == x_read_index, r_cached, victim,
-               in.r_error);
+      ref_join_wait.state = RefRead;
+      ref_join_wait.read  = x_read_index;
     end else if (hit) begin
       read_dup = 1'b1;
-      waiter.reason = `MPF_NOTE_DUP;
+      ref_join_wait.reason = `MPF_NOTE_DUP;
       cnt[`MPF_CNT_DROP_FILTER]++;
     end else if (alloc == `MPF_ORT_ENTRIES) begin
       read_full = 1'b1;
@@ -332,12 +359,20 @@ function automatic void ref_step(ref_in_t in);
     end else begin
       read_issue = 1'b1;
       push = 1'b1;
-      waiter.owner = 1'b1;
-      waiter.state = RefRead;
-      waiter.read = alloc;
+      ref_join_wait.owner = 1'b1;
+      ref_join_wait.state = RefRead;
+      ref_join_wait.read = alloc;
     end
-    next_wait[in.x_owner] = waiter;
   end
+
+  ref_join_valid = ref_join_valid && !in.switch_event;
+
+  // answer, for the waiters in the next cycle
+  ref_answer_valid  = r_live && !in.switch_event;
+  ref_answer_tag    = in.r_tag;
+  ref_answer_cached = r_cached;
+  ref_answer_slot   = victim;
+  ref_answer_error  = in.r_error;
 
   // read table
   if (head_read) ref_reads[head_tag].issued = 1'b1;
