@@ -421,3 +421,31 @@ counters must equal the model's reasons exactly.
    * - ``reset_in_mid_traffic``
      - Reset under traffic with walks outstanding, traffic in the first
        cycle after reset
+
+Synthesis
+---------
+
+``make synth-unit UNIT=xlat`` with the flow's default (flattened) settings,
+at the slow corner before placement, on the RTL of commit ``70806ef``.
+Yosys took 135 s of CPU time, so the unit maps without trouble.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Standard cells
+     - 19,206
+   * - Area
+     - 2,723.8 um2
+   * - Worst setup slack
+     - +545 ps (``s_direct_valid[1]`` to ``m_cnt_inc``)
+   * - Total negative slack
+     - 0 ps
+   * - Register to register
+     - +1,143 ps (``u_direct_queue`` count to ``u_notes`` data)
+
+Every worst endpoint starts at an input port and its 500 ps budget. The
+translation-off gate added to ``m_xreq_valid`` sits after the output flops and
+does not appear among them.
