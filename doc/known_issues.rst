@@ -133,10 +133,6 @@ Verification
        much more strongly than that nothing was lost.
    * - ``DROP_CHASE_EVT`` in unit tests
      - No unit case aims at a lost chase-to-link event.
-   * - ``mpf_xlat`` output register and translation off
-     - No directed unit case holds a request in the ``mpf_xlat`` output
-       register while ``s_ctx_xlat_en`` falls. The withdrawal is asserted in
-       ``mpf_xlat_checker`` but no test is known to reach it.
    * - Noise target missed on the ``rand_values`` trace
      - The noise target is met on the random-value test (``test-top-noise``,
        0 prefetches in 10,000 loads). On the ``rand_values`` trace, whose

@@ -421,6 +421,10 @@ counters must equal the model's reasons exactly.
    * - ``reset_in_mid_traffic``
      - Reset under traffic with walks outstanding, traffic in the first
        cycle after reset
+   * - ``xlat_off_withdraws_output``
+     - A hit held in the output register by a low ``m_xreq_ready`` when
+       ``s_ctx_xlat_en`` falls is withdrawn and counted as ``DROP_XLAT_OFF``,
+       ``m_flush`` is high for one cycle and ``m_tgen`` does not move
 
 Synthesis
 ---------

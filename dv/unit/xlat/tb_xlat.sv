@@ -819,6 +819,54 @@ module tb_xlat;
     report(name);
   endtask
 
+  // a hit waiting in the output register when translation turns off is withdrawn
+  task automatic test_xlat_off_withdraw();
+    logic [35:0] vpn;
+    logic [`MPF_TGEN_W-1:0] tgen_before;
+    int flush_seen;
+    reset_counts();
+    defaults();
+    vpn = good_vpn(4);
+    send_direct(vpn, 12'h040);
+    drive_tlb();
+    step();
+    drain(40);
+    if (n_forwarded != 1) fail("first candidate not forwarded after its walk");
+    send_direct(vpn, 12'h0c0);
+    m_xreq_ready = 1'b0;
+    drive_tlb();
+    step();
+    idle_inputs();
+    m_xreq_ready = 1'b0;
+    repeat (2) begin
+      drive_tlb();
+      step();
+      if (!m_xreq_valid) fail("hit not held in the output register");
+    end
+    tgen_before   = m_tgen;
+    s_ctx_xlat_en = 1'b0;
+    #1;
+    if (m_xreq_valid) fail("request valid with translation off");
+    drive_tlb();
+    step();
+    s_ctx_xlat_en = 1'b1;
+    m_xreq_ready = 1'b1;
+    flush_seen = 0;
+    repeat (10) begin
+      if (m_flush) flush_seen++;
+      if (m_xreq_valid) fail("withdrawn request offered again");
+      drive_tlb();
+      step();
+    end
+    if (flush_seen != 1) fail($sformatf("flush line high for %0d cycles, expected 1", flush_seen));
+    if (m_tgen != tgen_before) fail("translation generation moved with translation off");
+    if (n_forwarded != 1) fail("withdrawn request was forwarded");
+    if (cnt_total[`MPF_CNT_DROP_XLAT_OFF] != 1)
+      fail($sformatf("DROP_XLAT_OFF %0d, expected 1", cnt_total[`MPF_CNT_DROP_XLAT_OFF]));
+    check_balance();
+    report("xlat_off_withdraws_output");
+  endtask
+
   task automatic test_reset_midtraffic();
     reset_counts();
     defaults();
@@ -888,6 +936,7 @@ module tb_xlat;
     test_random_stress("random_overload_switch", 0, 2);
     test_random_stress("random_overload_flush_switch", 4, 3);
     test_reset_midtraffic();
+    test_xlat_off_withdraw();
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
