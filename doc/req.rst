@@ -28,7 +28,9 @@ Structures
      - 64
      - Full physical line of each of the last 64 requests that entered the
        output queue, of every type, replaced oldest first. It is kept across a
-       context switch and a TLB flush.
+       context switch and a TLB flush. It has 65 slots with one kept free.
+       The offered line is written into the free slot in every cycle, and
+       only the valid bits and the pointer wait for the push.
    * - Output queue
      - 2
      - Type, physical line, tag and ``pf_id``. Entry 0 drives ``m_l2_req``.
