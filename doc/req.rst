@@ -293,11 +293,11 @@ Synthesis
 ---------
 
 Figures from ``make synth-unit UNIT=req`` at the slow corner before placement,
-on the RTL of commit ``85a02fc``. The hierarchical run was made with
-``SYNTH_HIERARCHICAL=1`` given on the command line, which keeps
-``mpf_req_filter`` as its own module in ABC. ``syn/sta.tcl`` stops on a
-hierarchical netlist (it reads the area of the filter instance as a library
-cell), so that row was timed with the same libraries, SDC and
+on the RTL of commit ``e060baf``. The default run flattens the design. The
+second run was made with ``SYNTH_HIERARCHICAL=1`` on the command line, which
+keeps ``mpf_req_filter`` as its own module. ``syn/sta.tcl`` stops on a
+hierarchical netlist (it reads the filter instance as a library cell), so
+that row was timed with the same libraries, SDC and
 ``set_false_path -from rst_n`` in a script that skips hierarchical instances.
 
 .. list-table::
@@ -312,60 +312,59 @@ cell), so that row was timed with the same libraries, SDC and
      - Register to register
      - Yosys CPU time
    * - Flattened (default)
-     - not finished
-     -
-     -
-     -
-     -
-     - over 900 s in ABC
-   * - ``SYNTH_HIERARCHICAL=1``
-     - 46,922
-     - 6,862.7
-     - +825 ps
+     - 46,663
+     - 6,860.3
+     - +790 ps
      - 0 ps
-     - +1,424 ps
-     - 123 s
+     - +1,445 ps
+     - 280 s
+   * - ``SYNTH_HIERARCHICAL=1``
+     - 47,015
+     - 6,919.8
+     - +810 ps
+     - 0 ps
+     - +1,366 ps
+     - 151 s
 
 The worst path starts at ``m_l2_rsp_tag`` and its 750 ps input budget and
-ends at a value-buffer line flop. The worst register-to-register path runs
-from a read-table line through the lookup and the queue push to the write
-enable of a filter entry.
+ends at the value buffer. The worst register-to-register path of the
+flattened run goes from the waiter table through the delivery pick to the
+word register.
 
 Mapping time
 ~~~~~~~~~~~~
 
 The unit as it was before commit ``70806ef`` did not finish technology
 mapping: one run was still in ABC after more than 70 minutes, against about
-3 minutes for 90,000 cells elsewhere. Run step by step with ``yosys-abc`` on the netlist
-that Yosys writes for ABC (68,000 AIG nodes, 131 levels), ``&dc2``,
-``&syn2`` and ``&if`` of ``abc_speed.script`` each took under ten seconds,
-while the SAT-based choice computation (``&dch``, also inside ``&synch2``)
-did not finish in 150 s, with or without its light and no-snapshot options. Cutting the
-outputs of the line comparators (filter hit, read-table and value-buffer
-matches, answer match) into free inputs brought ``&dch`` on the cone of the
-waiter table from 35 s, with an 11,600-node SAT cone and 85 undecided SAT
-calls, to 8 s, with a 1,400-node cone and none undecided. Cutting the filter
-hit alone let ``&dch`` finish on the whole unit in under 100 s.
+3 minutes for 90,000 cells elsewhere. Run step by step with ``yosys-abc`` on
+the netlist that Yosys writes for ABC (68,000 AIG nodes, 131 levels),
+``&dc2``, ``&syn2`` and ``&if`` of ``abc_speed.script`` each took under ten
+seconds, while the SAT-based choice computation (``&dch``, also inside
+``&synch2``) did not finish in 150 s, with or without its light and
+no-snapshot options. Cutting the outputs of the line comparators (filter hit,
+read-table and value-buffer matches, answer match) into free inputs brought
+``&dch`` on the cone of the waiter table from 35 s, with an 11,600-node SAT
+cone and 85 undecided SAT calls, to 8 s, with a 1,400-node cone and none
+undecided. On the version with the pending-update registers below, cutting
+the filter hit alone let ``&dch`` finish on the whole unit in under 100 s.
 
 In that version the comparator results drove the 32 waiter slots, the
-value-buffer victim and the index encoders in the same cycle, through
-32-step priority chains, per-waiter variable-index writes and a variable
-part-select of the 2,048-bit value buffer. The unit now has these changes:
+value-buffer victim, the index encoders and the write enables of about 5,000
+payload flops in the same cycle, through 32-step priority chains,
+per-waiter variable-index writes and a variable part-select of the
+2,048-bit value buffer. The unit now has these changes:
 
 * The waiter table takes the outcome of lookups and answers one cycle later
-  from the pending-update registers, so comparator results reach only the
-  queue, read-table and value-buffer state in their own cycle.
+  from the pending-update registers.
 * Picks are one-hot lowest-bit vectors with OR encoders, and the pins, the
   delivery fields and the word select are AND-OR terms over one-hot vectors.
   The AIG is 79 levels deep before balancing and 53 after.
-* Output-queue and read-table payload flops are written on every accepted
-  request, so only valid bits wait for the filter verdict.
+* Payload flops of the output queue, the read table and the filter are
+  written on every accepted request, into entries that are free, so only
+  valid bits and pointers wait for the filter verdict.
 
-With these changes the hierarchical run maps the unit in 123 s of CPU time,
-where the same run on commit ``70806ef``, which had only the one-hot picks,
-took 354 s. The flattened run still does not finish: it was stopped by a
-25-minute limit after more than 15 minutes of CPU time in ABC. The remaining
-cost is the recent-line filter hit, which must decide the queue push in its
-own cycle to keep the direct path at six cycles. Keeping ``mpf_req_filter``
-as its own module (``SYNTH_HIERARCHICAL=1``) cuts exactly there, so the unit
-needs that setting, which ``syn/config.mk`` does not make.
+With the first two changes alone (commit ``85a02fc``, which already wrote the
+queue and read-table payload ahead of the verdict), the flattened run was
+stopped after 18 minutes of CPU time in ABC and the hierarchical run took
+123 s. Writing the filter lines ahead of the push as well brought the
+flattened run to the figure above.
