@@ -33,6 +33,13 @@ Sign-off
        added. The second link stage (observation ranking into the 68-bit
        subtraction) is estimated at or just over 2.5 ns and is the most
        likely miss.
+   * - ``mpf_req`` needs hierarchical synthesis
+     - ``make synth-unit UNIT=req`` with the default flattened flow does not
+       finish ABC (stopped after 18 minutes of CPU time), because of the
+       SAT-based choice computation on the logic behind the recent-line
+       filter hit. With ``SYNTH_HIERARCHICAL=1`` it finishes and meets timing
+       (``req.rst``). ``syn/config.mk`` does not set it, and ``syn/sta.tcl``
+       stops on a hierarchical netlist.
    * - ``mpf_stride`` timing after the eight-entry miss file
      - The install chain grew from 11 to 16 steps. It is estimated at about
        2.1 ns and has not been synthesized since (the last measured figure,

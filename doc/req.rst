@@ -28,9 +28,7 @@ Structures
      - 64
      - Full physical line of each of the last 64 requests that entered the
        output queue, of every type, replaced oldest first. It is kept across a
-       context switch and a TLB flush. It has 65 slots with one kept free.
-       The offered line is written into the free slot in every cycle, and
-       only the valid bits and the pointer wait for the push.
+       context switch and a TLB flush.
    * - Output queue
      - 2
      - Type, physical line, tag and ``pf_id``. Entry 0 drives ``m_l2_req``.
@@ -293,43 +291,32 @@ Synthesis
 ---------
 
 Figures from ``make synth-unit UNIT=req`` at the slow corner before placement,
-on the RTL of commit ``e060baf``. The default run flattens the design. The
-second run was made with ``SYNTH_HIERARCHICAL=1`` on the command line, which
-keeps ``mpf_req_filter`` as its own module. ``syn/sta.tcl`` stops on a
-hierarchical netlist (it reads the filter instance as a library cell), so
-that row was timed with the same libraries, SDC and
-``set_false_path -from rst_n`` in a script that skips hierarchical instances.
+on the RTL of commit ``85a02fc`` (the unit has not changed since). The run was
+made with ``SYNTH_HIERARCHICAL=1`` on the command line, which keeps
+``mpf_req_filter`` as its own module. The default flattened run does not
+finish (see `Mapping time`_). ``syn/sta.tcl`` stops on a hierarchical
+netlist (it reads the filter instance as a library cell), so the netlist was
+timed with the same libraries, SDC and ``set_false_path -from rst_n`` in a
+script that skips hierarchical instances.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 13 13 12 10 16 14
+   :widths: 40 60
 
-   * - Flow
-     - Cells
-     - Area (um2)
-     - Worst slack
-     - TNS
-     - Register to register
-     - Yosys CPU time
-   * - Flattened (default)
-     - 46,663
-     - 6,860.3
-     - +790 ps
+   * - Figure
+     - Value
+   * - Standard cells
+     - 46,922
+   * - Area
+     - 6,862.7 um2
+   * - Worst setup slack
+     - +825 ps (``m_l2_rsp_tag`` to a value-buffer line flop)
+   * - Total negative slack
      - 0 ps
-     - +1,445 ps
-     - 280 s
-   * - ``SYNTH_HIERARCHICAL=1``
-     - 47,015
-     - 6,919.8
-     - +810 ps
-     - 0 ps
-     - +1,366 ps
-     - 151 s
-
-The worst path starts at ``m_l2_rsp_tag`` and its 750 ps input budget and
-ends at the value buffer. The worst register-to-register path of the
-flattened run goes from the waiter table through the delivery pick to the
-word register.
+   * - Register to register
+     - +1,424 ps (read-table line to a filter entry enable)
+   * - Yosys CPU time
+     - 123 s
 
 Mapping time
 ~~~~~~~~~~~~
@@ -349,22 +336,25 @@ undecided. On the version with the pending-update registers below, cutting
 the filter hit alone let ``&dch`` finish on the whole unit in under 100 s.
 
 In that version the comparator results drove the 32 waiter slots, the
-value-buffer victim, the index encoders and the write enables of about 5,000
-payload flops in the same cycle, through 32-step priority chains,
-per-waiter variable-index writes and a variable part-select of the
-2,048-bit value buffer. The unit now has these changes:
+value-buffer victim, the index encoders and the write enables of the payload
+flops in the same cycle, through 32-step priority chains, per-waiter
+variable-index writes and a variable part-select of the 2,048-bit value
+buffer. The unit now has these changes:
 
 * The waiter table takes the outcome of lookups and answers one cycle later
   from the pending-update registers.
 * Picks are one-hot lowest-bit vectors with OR encoders, and the pins, the
   delivery fields and the word select are AND-OR terms over one-hot vectors.
   The AIG is 79 levels deep before balancing and 53 after.
-* Payload flops of the output queue, the read table and the filter are
-  written on every accepted request, into entries that are free, so only
-  valid bits and pointers wait for the filter verdict.
+* Payload flops of the output queue and the read table are written on every
+  accepted request, into entries that are free, so only valid bits wait for
+  the filter verdict.
 
-With the first two changes alone (commit ``85a02fc``, which already wrote the
-queue and read-table payload ahead of the verdict), the flattened run was
-stopped after 18 minutes of CPU time in ABC and the hierarchical run took
-123 s. Writing the filter lines ahead of the push as well brought the
-flattened run to the figure above.
+With these changes the hierarchical run takes 123 s of CPU time, where the
+same run on commit ``70806ef``, which had only the one-hot picks, took 354 s.
+The flattened run was stopped after 18 minutes of CPU time in ABC. What
+remains is the recent-line filter hit, which must decide the queue push in
+its own cycle to keep the direct path at six cycles, and the write enables of
+the 3,200 filter line flops behind it. Keeping ``mpf_req_filter`` as its own
+module (``SYNTH_HIERARCHICAL=1``) cuts there, so the unit needs that setting,
+which ``syn/config.mk`` does not make.

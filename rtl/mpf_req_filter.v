@@ -11,50 +11,37 @@ module mpf_req_filter (
     input wire [`MPF_PA_LINE_W-1:0] insert_line
 );
 
-  // One slot more than the window is kept free, and the offered line is
-  // written into it in every cycle. Only the valid bits and the pointer wait
-  // for insert_valid, so the write enables of the line flops never depend on
-  // the lookup of the same cycle. The lines are one flat vector, because the
-  // flow would map a 65-entry array as a memory.
-  localparam integer SLOTS = `MPF_FILTER_ENTRIES + 1;
-  localparam integer PTR_W = $clog2(SLOTS);
-  localparam integer LAST = SLOTS - 1;
+  localparam integer PTR_W = 6;
 
-  reg [SLOTS-1:0] valid_reg;
-  reg [SLOTS*`MPF_PA_LINE_W-1:0] line_reg;
-  reg [PTR_W-1:0] ptr_reg;
-  reg [SLOTS-1:0] match;
-  wire [PTR_W-1:0] ptr_next = (ptr_reg == LAST[PTR_W-1:0]) ? {PTR_W{1'b0}} : ptr_reg + 1'b1;
+  reg [`MPF_FILTER_ENTRIES-1:0] valid_reg;
+  reg [     `MPF_PA_LINE_W-1:0] line_reg  [0:`MPF_FILTER_ENTRIES-1];
+  reg [              PTR_W-1:0] ptr_reg;
+  reg [`MPF_FILTER_ENTRIES-1:0] match;
 
   always @(*) begin : p_match
     integer i;
 
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      match[i] = valid_reg[i] & (line_reg[i*`MPF_PA_LINE_W+:`MPF_PA_LINE_W] == lookup_line);
+    for (i = 0; i < `MPF_FILTER_ENTRIES; i = i + 1) begin
+      match[i] = valid_reg[i] & (line_reg[i] == lookup_line);
     end
   end
 
   assign lookup_hit = |match;
 
-  // the oldest line leaves as the newest takes the free slot
+  // oldest entry replaced
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg <= {SLOTS{1'b0}};
+      valid_reg <= {`MPF_FILTER_ENTRIES{1'b0}};
       ptr_reg   <= {PTR_W{1'b0}};
     end else if (insert_valid) begin
-      valid_reg[ptr_reg]  <= 1'b1;
-      valid_reg[ptr_next] <= 1'b0;
-      ptr_reg             <= ptr_next;
+      valid_reg[ptr_reg] <= 1'b1;
+      ptr_reg            <= ptr_reg + 1'b1;
     end
   end
 
-  always @(posedge clk) begin : p_line
-    integer i;
-
-    for (i = 0; i < SLOTS; i = i + 1) begin
-      if (ptr_reg == i[PTR_W-1:0]) begin
-        line_reg[i*`MPF_PA_LINE_W+:`MPF_PA_LINE_W] <= insert_line;
-      end
+  always @(posedge clk) begin
+    if (insert_valid) begin
+      line_reg[ptr_reg] <= insert_line;
     end
   end
 
