@@ -33,6 +33,13 @@ Sign-off
        added. The second link stage (observation ranking into the 68-bit
        subtraction) is estimated at or just over 2.5 ns and is the most
        likely miss.
+   * - ``mpf_req`` needs hierarchical synthesis
+     - ``make synth-unit UNIT=req`` with the default flattened flow does not
+       finish ABC (stopped after 18 minutes of CPU time), because of the
+       SAT-based choice computation on the logic behind the recent-line
+       filter hit. With ``SYNTH_HIERARCHICAL=1`` it finishes and meets timing
+       (``req.rst``). ``syn/config.mk`` does not set it, and ``syn/sta.tcl``
+       stops on a hierarchical netlist.
    * - Layout not run
      - ``make pnr`` is written and has not been run, so no routed, hold or
        fast-corner figure exists, and the netlist has not been simulated
@@ -81,9 +88,6 @@ Design
    * - Micro-TLB not tagged with the ASID
      - The micro-TLB assumes the ASID changes only with a context switch
        event, as ``interface.rst`` requires of the core.
-   * - Output register of ``mpf_xlat`` and translation enable
-     - A request already in the ``mpf_xlat`` output register when
-       ``s_ctx_xlat_en`` falls can still issue, one request at most.
    * - Chain-select flips not counted when lost
      - Each link bank queues up to 8 flips toward the dependence table. A
        flip lost to a full queue is not counted, because no counter index
@@ -110,14 +114,15 @@ Design
      - The first value read of a new context to a line the old context
        requested within the filter window is dropped as a duplicate and
        ends its chain.
-   * - Uncounted notice when the value buffer is full
-     - When all four value-buffer lines are held with words still to
-       deliver, a waiting chase entry gets an ``OTHER`` notice that no
-       counter records.
    * - Link op queue push in a clear cycle
      - ``mpf_link_queue`` discards a push made in the cycle of a context
        switch. Whether ``mpf_link`` ever pushes then, and so whether an op
        could vanish without a count, has not been checked.
+   * - Unit references written beside the RTL
+     - The unit references of ``mpf_acc``, ``mpf_regs``, ``mpf_dep``,
+       ``mpf_link``, ``mpf_stride``, ``mpf_xlat`` and ``mpf_req`` were written by the
+       designer of each unit from the specification. The top-level model is
+       independent of the RTL.
 
 Verification
 ------------
@@ -135,11 +140,6 @@ Verification
        chase can both be queued, and
        ``DROP_WITHDRAW`` (or ``DROP_TLB_STALE``) counts 2. The expectation
        predates the walk check.
-   * - Unit references written beside the RTL
-     - The unit references of ``mpf_acc``, ``mpf_regs``, ``mpf_dep``,
-       ``mpf_link``, ``mpf_stride`` and ``mpf_xlat`` were written by the
-       designer of each unit from the specification. The top-level model is
-       independent of the RTL.
    * - Completeness with chasing on
      - Hop reads, and run-ahead reads and their consumer prefetches with the
        K limit at 1, are checked as needs against counted endings
@@ -215,3 +215,5 @@ Verification
        translated value read waiting on an outstanding read of its line, the
        ``DROP_WITHDRAW`` count and all four value-buffer lines held are not
        aimed at by any unit case.
+   * - ``DROP_CHASE_EVT`` in unit tests
+     - No unit case aims at a lost chase-to-link event.

@@ -78,15 +78,30 @@ module mpf_req (
   localparam [1:0] WAIT_WORD = 2'd2;
   localparam [1:0] WAIT_NOTE = 2'd3;
 
-  function automatic [OWNER_W-1:0] first_set;
+
+  // lowest set bit of a vector, one-hot; at most one match is expected in most
+  // uses, but the pick keeps a defined winner when two entries agree
+  function automatic [OWNERS-1:0] lowest;
     input [OWNERS-1:0] vector;
     integer k;
+    reg seen;
     begin
-      first_set = {OWNER_W{1'b0}};
-      for (k = OWNERS - 1; k >= 0; k = k - 1) begin
-        if (vector[k]) begin
-          first_set = k[OWNER_W-1:0];
-        end
+      seen = 1'b0;
+      for (k = 0; k < OWNERS; k = k + 1) begin
+        lowest[k] = vector[k] & ~seen;
+        seen = seen | vector[k];
+      end
+    end
+  endfunction
+
+  // index of a one-hot vector
+  function automatic [OWNER_W-1:0] encode;
+    input [OWNERS-1:0] onehot;
+    integer k;
+    begin
+      encode = {OWNER_W{1'b0}};
+      for (k = 0; k < OWNERS; k = k + 1) begin
+        encode = encode | ({OWNER_W{onehot[k]}} & k[OWNER_W-1:0]);
       end
     end
   endfunction
@@ -113,6 +128,31 @@ module mpf_req (
   reg [2:0] wait_word_reg[0:OWNERS-1];
   reg [`MPF_CHASE_GEN_W-1:0] wait_gen_reg[0:OWNERS-1];
   reg [`MPF_NOTE_W-1:0] wait_reason_reg[0:OWNERS-1];
+  reg [OWNERS-1:0] wait_full_reg;
+
+  // waiter updates of the previous cycle
+  reg join_valid_reg;
+  reg [OWNER_W-1:0] join_owner_reg;
+  reg [`MPF_CHASE_GEN_W-1:0] join_gen_reg;
+  reg [2:0] join_word_reg;
+  reg join_first_reg;
+  reg [1:0] join_state_reg;
+  reg [VBUF_W-1:0] join_slot_reg;
+  reg [ORT_W-1:0] join_ort_reg;
+  reg [`MPF_NOTE_W-1:0] join_reason_reg;
+  reg local_valid_reg;
+  reg [OWNER_W-1:0] local_owner_reg;
+  reg [`MPF_CHASE_GEN_W-1:0] local_gen_reg;
+  reg [2:0] local_word_reg;
+  reg [1:0] local_state_reg;
+  reg [VBUF_W-1:0] local_slot_reg;
+  reg [ORT_W-1:0] local_ort_reg;
+  reg answer_valid_reg;
+  reg [ORT_W-1:0] answer_tag_reg;
+  reg answer_cached_reg;
+  reg [VBUF_W-1:0] answer_slot_reg;
+  reg [`MPF_NOTE_W-1:0] answer_reason_reg;
+  reg answer_full_reg;
 
   // output queue, entry 0 is the head
   reg [1:0] queue_valid_reg;
@@ -130,10 +170,12 @@ module mpf_req (
   reg [OWNER_W-1:0] note_owner_reg;
   reg [`MPF_CHASE_GEN_W-1:0] note_owner_gen_reg;
   reg [`MPF_NOTE_W-1:0] note_reason_reg;
+  reg note_full_reg;
   reg issue_valid_reg;
   reg [`MPF_REQ_TYPE_W-1:0] issue_type_reg;
   reg [`MPF_PF_ID_W-1:0] issue_pf_id_reg;
   reg [`MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_reg;
+  reg [`MPF_TGEN_W-1:0] tgen_last_reg;
 
 
   // request entry
@@ -164,21 +206,19 @@ module mpf_req (
     end
   end
 
-  wire [VBUF_W-1:0] xreq_vbuf_index = first_set(
-      {{(OWNERS - VBUFS) {1'b0}}, xreq_vbuf_match}
-  ) [VBUF_W-1:0];
-  wire [VBUF_W-1:0] lread_vbuf_index = first_set(
-      {{(OWNERS - VBUFS) {1'b0}}, lread_vbuf_match}
-  ) [VBUF_W-1:0];
-  wire [ORT_W-1:0] xreq_ort_index = first_set(
-      {{(OWNERS - ORTS) {1'b0}}, xreq_ort_match}
-  ) [ORT_W-1:0];
-  wire [ORT_W-1:0] lread_ort_index = first_set(
-      {{(OWNERS - ORTS) {1'b0}}, lread_ort_match}
-  ) [ORT_W-1:0];
-  wire [ORT_W-1:0] ort_alloc_index = first_set(
-      {{(OWNERS - ORTS) {1'b0}}, ~ort_valid_reg}
-  ) [ORT_W-1:0];
+  // one-hot picks
+  wire [OWNERS-1:0] xreq_vbuf_pick_all = lowest({{(OWNERS - VBUFS) {1'b0}}, xreq_vbuf_match});
+  wire [OWNERS-1:0] lread_vbuf_pick_all = lowest({{(OWNERS - VBUFS) {1'b0}}, lread_vbuf_match});
+  wire [OWNERS-1:0] xreq_ort_pick_all = lowest({{(OWNERS - ORTS) {1'b0}}, xreq_ort_match});
+  wire [OWNERS-1:0] lread_ort_pick_all = lowest({{(OWNERS - ORTS) {1'b0}}, lread_ort_match});
+  wire [OWNERS-1:0] ort_alloc_pick_all = lowest({{(OWNERS - ORTS) {1'b0}}, ~ort_valid_reg});
+  wire [VBUFS-1:0] xreq_vbuf_pick = xreq_vbuf_pick_all[VBUFS-1:0];
+  wire [VBUFS-1:0] lread_vbuf_pick = lread_vbuf_pick_all[VBUFS-1:0];
+  wire [VBUF_W-1:0] xreq_vbuf_index = encode(xreq_vbuf_pick_all) [VBUF_W-1:0];
+  wire [VBUF_W-1:0] lread_vbuf_index = encode(lread_vbuf_pick_all) [VBUF_W-1:0];
+  wire [ORT_W-1:0] xreq_ort_index = encode(xreq_ort_pick_all) [ORT_W-1:0];
+  wire [ORT_W-1:0] lread_ort_index = encode(lread_ort_pick_all) [ORT_W-1:0];
+  wire [ORT_W-1:0] ort_alloc_index = encode(ort_alloc_pick_all) [ORT_W-1:0];
 
   // value read outcome, in priority order
   wire read_live = xreq_live & xreq_read;
@@ -208,10 +248,15 @@ module mpf_req (
   wire lread_vbuf = lread_live & (|lread_vbuf_match);
   wire lread_ort = lread_live & ~lread_vbuf & (|lread_ort_match);
 
+  // A flush line without a new TLB generation means translation was turned off.
+  // The head is held back on either, so nothing translated before issues after.
+  wire flush_tlb = xlat_flush & (xlat_tgen != tgen_last_reg);
+
   // head of the output queue
-  wire head_fire = rst_n & queue_valid_reg[0] & m_l2_req_ready;
+  wire head_fire = rst_n & queue_valid_reg[0] & ~xlat_flush & m_l2_req_ready;
   wire head_read_fire = head_fire & (queue_type_reg[0] == `MPF_REQ_VREAD);
   wire withdraw = ctx_switch | xlat_flush;
+  wire withdraw_tlb = ~ctx_switch & flush_tlb;
   wire [1:0] withdrawn = withdraw ? {queue_valid_reg[1], queue_valid_reg[0] & ~head_fire} : 2'b00;
 
   reg [ORTS-1:0] ort_issued_now;
@@ -235,71 +280,103 @@ module mpf_req (
   wire rsp_error = rsp_live & m_l2_rsp_error;
   wire rsp_good = rsp_live & ~m_l2_rsp_error;
 
-  // A line with words still to deliver is pinned in the value buffer, and so
-  // is a line hit by this cycle's lookups. With every slot pinned the answer
-  // is not kept and its waiters get a notice instead.
-  reg [VBUFS-1:0] vbuf_pinned;
-  reg [VBUF_W-1:0] vbuf_victim;
-  reg vbuf_victim_found;
-  reg [VBUF_W-1:0] vbuf_try;
-
-  always @(*) begin : p_vbuf_pinned
-    integer i;
-    integer w;
-
-    vbuf_pinned = {VBUFS{1'b0}};
-    for (w = 0; w < OWNERS; w = w + 1) begin
-      if (wait_state_reg[w] == WAIT_WORD) begin
-        vbuf_pinned[wait_vbuf_reg[w]] = 1'b1;
-      end
-    end
-    if (read_vbuf) begin
-      vbuf_pinned[xreq_vbuf_index] = 1'b1;
-    end
-    if (lread_vbuf) begin
-      vbuf_pinned[lread_vbuf_index] = 1'b1;
-    end
-    vbuf_victim = vbuf_ptr_reg;
-    vbuf_victim_found = 1'b0;
-    for (i = VBUFS - 1; i >= 0; i = i - 1) begin
-      vbuf_try = vbuf_ptr_reg + i[VBUF_W-1:0];
-      if (!vbuf_pinned[vbuf_try]) begin
-        vbuf_victim = vbuf_try;
-        vbuf_victim_found = 1'b1;
-      end
-    end
-  end
-
-  wire rsp_cached = rsp_good & vbuf_victim_found;
-  wire rsp_noted = rsp_live & ~rsp_cached;
-  wire [`MPF_NOTE_W-1:0] rsp_reason = m_l2_rsp_error ? `MPF_NOTE_L2_ERR : `MPF_NOTE_OTHER;
-
-  // delivery, chain owners first
+  // A line with words still to deliver is pinned in the value buffer, and so is
+  // a line that a lookup of this cycle or a pending update is about to use. With
+  // every slot pinned the answer is not kept and its waiters get a notice instead.
   reg [OWNERS-1:0] word_pending;
   reg [OWNERS-1:0] note_pending;
+  reg [VBUFS-1:0] vbuf_pinned;
 
-  always @(*) begin : p_word_pending
+  always @(*) begin : p_vbuf_pinned
+    integer s;
     integer w;
 
     for (w = 0; w < OWNERS; w = w + 1) begin
       word_pending[w] = wait_state_reg[w] == WAIT_WORD;
       note_pending[w] = wait_state_reg[w] == WAIT_NOTE;
     end
+    for (s = 0; s < VBUFS; s = s + 1) begin
+      vbuf_pinned[s] = (read_vbuf & xreq_vbuf_pick[s]) | (lread_vbuf & lread_vbuf_pick[s]) |
+          (join_valid_reg & (join_state_reg == WAIT_WORD) & (join_slot_reg == s[VBUF_W-1:0])) |
+          (local_valid_reg & (local_state_reg == WAIT_WORD) &
+           (local_slot_reg == s[VBUF_W-1:0])) |
+          (answer_valid_reg & answer_cached_reg & (answer_slot_reg == s[VBUF_W-1:0]));
+      for (w = 0; w < OWNERS; w = w + 1) begin
+        vbuf_pinned[s] = vbuf_pinned[s] | (word_pending[w] & (wait_vbuf_reg[w] == s[VBUF_W-1:0]));
+      end
+    end
   end
 
+  // first unpinned slot from the round-robin pointer
+  reg [VBUFS-1:0] vbuf_free_from_ptr;
+
+  always @(*) begin : p_vbuf_free_from_ptr
+    integer i;
+
+    for (i = 0; i < VBUFS; i = i + 1) begin
+      vbuf_free_from_ptr[i] = ~vbuf_pinned[vbuf_ptr_reg+i[VBUF_W-1:0]];
+    end
+  end
+
+  wire vbuf_victim_found = |vbuf_free_from_ptr;
+  wire [VBUF_W-1:0] vbuf_victim = vbuf_ptr_reg + encode(
+      lowest({{(OWNERS - VBUFS) {1'b0}}, vbuf_free_from_ptr})
+  ) [VBUF_W-1:0];
+
+  wire rsp_cached = rsp_good & vbuf_victim_found;
+  wire [`MPF_NOTE_W-1:0] rsp_reason = m_l2_rsp_error ? `MPF_NOTE_L2_ERR : `MPF_NOTE_OTHER;
+  wire rsp_full = ~m_l2_rsp_error;
+
+  // delivery, chain owners first
   wire [OWNERS-1:0] word_owner_pending = word_pending & wait_owner_reg;
   wire word_send = (|word_pending) & ~ctx_switch;
-  wire [OWNER_W-1:0] word_pick = (|word_owner_pending) ? first_set(
-      word_owner_pending
-  ) : first_set(
-      word_pending
-  );
   wire note_send = (|note_pending) & ~ctx_switch;
-  wire [OWNER_W-1:0] note_pick = first_set(note_pending);
-  wire [VBUF_W-1:0] word_vbuf = wait_vbuf_reg[word_pick];
-  wire [2:0] word_index = wait_word_reg[word_pick];
+  wire [OWNERS-1:0] word_pick_onehot = lowest(
+      (|word_owner_pending) ? word_owner_pending : word_pending
+  );
+  wire [OWNERS-1:0] note_pick_onehot = lowest(note_pending);
+  wire [OWNER_W-1:0] word_pick = encode(word_pick_onehot);
+  wire [OWNER_W-1:0] note_pick = encode(note_pick_onehot);
 
-  // read table
+  reg [VBUF_W-1:0] word_vbuf;
+  reg [2:0] word_index;
+  reg [`MPF_CHASE_GEN_W-1:0] word_gen;
+  reg [`MPF_CHASE_GEN_W-1:0] note_gen;
+  reg [`MPF_NOTE_W-1:0] note_reason;
+  reg note_full;
+  reg [`MPF_WORD_W-1:0] word_data;
+
+  always @(*) begin : p_word_select
+    integer w;
+    integer s;
+    integer k;
+
+    word_vbuf   = {VBUF_W{1'b0}};
+    word_index  = 3'd0;
+    word_gen    = {`MPF_CHASE_GEN_W{1'b0}};
+    note_gen    = {`MPF_CHASE_GEN_W{1'b0}};
+    note_reason = {`MPF_NOTE_W{1'b0}};
+    note_full   = 1'b0;
+    for (w = 0; w < OWNERS; w = w + 1) begin
+      word_vbuf   = word_vbuf | ({VBUF_W{word_pick_onehot[w]}} & wait_vbuf_reg[w]);
+      word_index  = word_index | ({3{word_pick_onehot[w]}} & wait_word_reg[w]);
+      word_gen    = word_gen | ({`MPF_CHASE_GEN_W{word_pick_onehot[w]}} & wait_gen_reg[w]);
+      note_gen    = note_gen | ({`MPF_CHASE_GEN_W{note_pick_onehot[w]}} & wait_gen_reg[w]);
+      note_reason = note_reason | ({`MPF_NOTE_W{note_pick_onehot[w]}} & wait_reason_reg[w]);
+      note_full   = note_full | (note_pick_onehot[w] & wait_full_reg[w]);
+    end
+    word_data = {`MPF_WORD_W{1'b0}};
+    for (s = 0; s < VBUFS; s = s + 1) begin
+      for (k = 0; k < 8; k = k + 1) begin
+        word_data = word_data | ({`MPF_WORD_W{(word_vbuf == s[VBUF_W-1:0]) &&
+            (word_index == k[2:0])}} & vbuf_data_reg[s][k*`MPF_WORD_W+:`MPF_WORD_W]);
+      end
+    end
+  end
+
+  // read table, lines written into the free entry before the filter decides
+  wire line_write = xreq_fire & xreq_read & ~(&ort_valid_reg);
+
   always @(posedge clk) begin : p_ort_valid
     integer o;
 
@@ -328,7 +405,7 @@ module mpf_req (
   end
 
   always @(posedge clk) begin
-    if (read_issue) begin
+    if (line_write) begin
       ort_pa_line_reg[ort_alloc_index] <= s_xreq_pa_line;
       ort_va_line_reg[ort_alloc_index] <= s_xreq_va_line;
     end
@@ -355,85 +432,106 @@ module mpf_req (
     end
   end
 
-  // waiters
+  // waiter updates, one cycle behind the lookups and answers
+  always @(posedge clk) begin
+    if (!rst_n || ctx_switch) begin
+      join_valid_reg   <= 1'b0;
+      local_valid_reg  <= 1'b0;
+      answer_valid_reg <= 1'b0;
+    end else begin
+      join_valid_reg   <= read_live | (xreq_tlb_stale & xreq_read);
+      local_valid_reg  <= lread_live;
+      answer_valid_reg <= rsp_live;
+    end
+  end
+
+  always @(posedge clk) begin
+    join_owner_reg    <= s_xreq_owner;
+    join_gen_reg      <= s_xreq_owner_gen;
+    join_word_reg     <= s_xreq_word;
+    join_first_reg    <= read_issue;
+    join_slot_reg     <= xreq_vbuf_index;
+    join_ort_reg      <= read_issue ? ort_alloc_index : xreq_ort_index;
+    join_reason_reg   <= read_dup ? `MPF_NOTE_DUP : `MPF_NOTE_OTHER;
+    join_state_reg    <= read_vbuf ? WAIT_WORD : (read_ort | read_issue) ? WAIT_ORT : WAIT_NOTE;
+    local_owner_reg   <= s_lread_owner;
+    local_gen_reg     <= s_lread_owner_gen;
+    local_word_reg    <= s_lread_word;
+    local_slot_reg    <= lread_vbuf_index;
+    local_ort_reg     <= lread_ort_index;
+    local_state_reg   <= lread_vbuf ? WAIT_WORD : lread_ort ? WAIT_ORT : WAIT_NOTE;
+    answer_tag_reg    <= m_l2_rsp_tag;
+    answer_cached_reg <= rsp_cached;
+    answer_slot_reg   <= vbuf_victim;
+    answer_reason_reg <= rsp_reason;
+    answer_full_reg   <= rsp_full;
+  end
+
+  // A read that joined a line answered in the cycle of its lookup takes that
+  // answer now, because its waiter was not yet waiting when the answer came.
+  wire join_answered = answer_valid_reg & (join_state_reg == WAIT_ORT) &
+      (join_ort_reg == answer_tag_reg);
+  wire local_answered = answer_valid_reg & (local_state_reg == WAIT_ORT) &
+      (local_ort_reg == answer_tag_reg);
+  wire [1:0] answer_state = answer_cached_reg ? WAIT_WORD : WAIT_NOTE;
+
   always @(posedge clk) begin : p_wait_state
     integer w;
+    reg on_answer;
+    reg dropped;
 
-    if (!rst_n) begin
-      for (w = 0; w < OWNERS; w = w + 1) begin
+    for (w = 0; w < OWNERS; w = w + 1) begin
+      on_answer = answer_valid_reg & (wait_state_reg[w] == WAIT_ORT) &
+          (wait_ort_reg[w] == answer_tag_reg);
+      dropped = (wait_state_reg[w] == WAIT_ORT) & ort_withdrawn[wait_ort_reg[w]];
+      if (!rst_n || ctx_switch) begin
         wait_state_reg[w] <= WAIT_IDLE;
-      end
-    end else if (ctx_switch) begin
-      for (w = 0; w < OWNERS; w = w + 1) begin
+      end else if (join_valid_reg & (join_owner_reg == w[OWNER_W-1:0])) begin
+        wait_owner_reg[w]  <= join_first_reg;
+        wait_gen_reg[w]    <= join_gen_reg;
+        wait_word_reg[w]   <= join_word_reg;
+        wait_ort_reg[w]    <= join_ort_reg;
+        wait_full_reg[w]   <= 1'b0;
+        wait_state_reg[w]  <= join_state_reg;
+        wait_vbuf_reg[w]   <= join_slot_reg;
+        wait_reason_reg[w] <= join_reason_reg;
+        if (join_answered) begin
+          wait_state_reg[w]  <= answer_state;
+          wait_vbuf_reg[w]   <= answer_slot_reg;
+          wait_reason_reg[w] <= answer_reason_reg;
+          wait_full_reg[w]   <= answer_full_reg;
+        end else if ((join_state_reg == WAIT_ORT) & ort_withdrawn[join_ort_reg]) begin
+          wait_state_reg[w]  <= WAIT_NOTE;
+          wait_reason_reg[w] <= `MPF_NOTE_OTHER;
+        end
+      end else if (local_valid_reg & (local_owner_reg == w[OWNER_W-1:0])) begin
+        wait_owner_reg[w]  <= 1'b0;
+        wait_gen_reg[w]    <= local_gen_reg;
+        wait_word_reg[w]   <= local_word_reg;
+        wait_ort_reg[w]    <= local_ort_reg;
+        wait_full_reg[w]   <= 1'b0;
+        wait_state_reg[w]  <= local_state_reg;
+        wait_vbuf_reg[w]   <= local_slot_reg;
+        wait_reason_reg[w] <= `MPF_NOTE_OTHER;
+        if (local_answered) begin
+          wait_state_reg[w]  <= answer_state;
+          wait_vbuf_reg[w]   <= answer_slot_reg;
+          wait_reason_reg[w] <= answer_reason_reg;
+          wait_full_reg[w]   <= answer_full_reg;
+        end else if ((local_state_reg == WAIT_ORT) & ort_withdrawn[local_ort_reg]) begin
+          wait_state_reg[w] <= WAIT_NOTE;
+        end
+      end else if (on_answer) begin
+        wait_state_reg[w]  <= answer_state;
+        wait_vbuf_reg[w]   <= answer_slot_reg;
+        wait_reason_reg[w] <= answer_reason_reg;
+        wait_full_reg[w]   <= answer_full_reg;
+      end else if (dropped) begin
+        wait_state_reg[w]  <= WAIT_NOTE;
+        wait_reason_reg[w] <= `MPF_NOTE_OTHER;
+        wait_full_reg[w]   <= 1'b0;
+      end else if ((word_send & word_pick_onehot[w]) | (note_send & note_pick_onehot[w])) begin
         wait_state_reg[w] <= WAIT_IDLE;
-      end
-    end else begin
-      for (w = 0; w < OWNERS; w = w + 1) begin
-        if ((word_send & (word_pick == w[OWNER_W-1:0])) |
-            (note_send & (note_pick == w[OWNER_W-1:0]))) begin
-          wait_state_reg[w] <= WAIT_IDLE;
-        end
-        if (wait_state_reg[w] == WAIT_ORT) begin
-          if (rsp_cached & (wait_ort_reg[w] == m_l2_rsp_tag)) begin
-            wait_state_reg[w] <= WAIT_WORD;
-            wait_vbuf_reg[w]  <= vbuf_victim;
-          end else if (rsp_noted & (wait_ort_reg[w] == m_l2_rsp_tag)) begin
-            wait_state_reg[w]  <= WAIT_NOTE;
-            wait_reason_reg[w] <= rsp_reason;
-          end else if (ort_withdrawn[wait_ort_reg[w]]) begin
-            wait_state_reg[w]  <= WAIT_NOTE;
-            wait_reason_reg[w] <= `MPF_NOTE_OTHER;
-          end
-        end
-      end
-
-      // local read
-      if (lread_live) begin
-        wait_owner_reg[s_lread_owner] <= 1'b0;
-        wait_gen_reg[s_lread_owner]   <= s_lread_owner_gen;
-        wait_word_reg[s_lread_owner]  <= s_lread_word;
-        if (lread_vbuf) begin
-          wait_state_reg[s_lread_owner] <= WAIT_WORD;
-          wait_vbuf_reg[s_lread_owner]  <= lread_vbuf_index;
-        end else if (lread_ort & rsp_cached & (lread_ort_index == m_l2_rsp_tag)) begin
-          wait_state_reg[s_lread_owner] <= WAIT_WORD;
-          wait_vbuf_reg[s_lread_owner]  <= vbuf_victim;
-        end else if (lread_ort & rsp_noted & (lread_ort_index == m_l2_rsp_tag)) begin
-          wait_state_reg[s_lread_owner]  <= WAIT_NOTE;
-          wait_reason_reg[s_lread_owner] <= rsp_reason;
-        end else if (lread_ort) begin
-          wait_state_reg[s_lread_owner] <= WAIT_ORT;
-          wait_ort_reg[s_lread_owner]   <= lread_ort_index;
-        end else begin
-          wait_state_reg[s_lread_owner]  <= WAIT_NOTE;
-          wait_reason_reg[s_lread_owner] <= `MPF_NOTE_OTHER;
-        end
-      end
-
-      // translated value read
-      if ((read_live | (xreq_tlb_stale & xreq_read))) begin
-        wait_owner_reg[s_xreq_owner] <= read_issue;
-        wait_gen_reg[s_xreq_owner]   <= s_xreq_owner_gen;
-        wait_word_reg[s_xreq_owner]  <= s_xreq_word;
-        if (read_vbuf) begin
-          wait_state_reg[s_xreq_owner] <= WAIT_WORD;
-          wait_vbuf_reg[s_xreq_owner]  <= xreq_vbuf_index;
-        end else if (read_ort & rsp_cached & (xreq_ort_index == m_l2_rsp_tag)) begin
-          wait_state_reg[s_xreq_owner] <= WAIT_WORD;
-          wait_vbuf_reg[s_xreq_owner]  <= vbuf_victim;
-        end else if (read_ort & rsp_noted & (xreq_ort_index == m_l2_rsp_tag)) begin
-          wait_state_reg[s_xreq_owner]  <= WAIT_NOTE;
-          wait_reason_reg[s_xreq_owner] <= rsp_reason;
-        end else if (read_ort) begin
-          wait_state_reg[s_xreq_owner] <= WAIT_ORT;
-          wait_ort_reg[s_xreq_owner]   <= xreq_ort_index;
-        end else if (read_issue) begin
-          wait_state_reg[s_xreq_owner] <= WAIT_ORT;
-          wait_ort_reg[s_xreq_owner]   <= ort_alloc_index;
-        end else begin
-          wait_state_reg[s_xreq_owner]  <= WAIT_NOTE;
-          wait_reason_reg[s_xreq_owner] <= read_dup ? `MPF_NOTE_DUP : `MPF_NOTE_OTHER;
-        end
       end
     end
   end
@@ -458,8 +556,11 @@ module mpf_req (
     end
   end
 
-  // push into entry 0 when it will be empty after this cycle
+  // Every accepted request is written into the entry it would take, and only
+  // the valid bit waits for the filter, which keeps the filter lookup off the
+  // enables of the payload flops.
   wire push_head = ~queue_valid_reg[0] | (head_fire & ~queue_valid_reg[1]);
+  wire [ORT_W-1:0] queue_tag = xreq_read ? ort_alloc_index : {ORT_W{1'b0}};
 
   always @(posedge clk) begin
     if (head_fire) begin
@@ -468,16 +569,16 @@ module mpf_req (
       queue_tag_reg[0]   <= queue_tag_reg[1];
       queue_pf_id_reg[0] <= queue_pf_id_reg[1];
     end
-    if (push & push_head) begin
+    if (xreq_fire & push_head) begin
       queue_type_reg[0]  <= s_xreq_type;
       queue_line_reg[0]  <= s_xreq_pa_line;
-      queue_tag_reg[0]   <= read_issue ? ort_alloc_index : {ORT_W{1'b0}};
+      queue_tag_reg[0]   <= queue_tag;
       queue_pf_id_reg[0] <= s_xreq_pf_id;
     end
-    if (push & ~push_head) begin
+    if (xreq_fire & ~push_head) begin
       queue_type_reg[1]  <= s_xreq_type;
       queue_line_reg[1]  <= s_xreq_pa_line;
-      queue_tag_reg[1]   <= read_issue ? ort_alloc_index : {ORT_W{1'b0}};
+      queue_tag_reg[1]   <= queue_tag;
       queue_pf_id_reg[1] <= s_xreq_pf_id;
     end
   end
@@ -498,13 +599,14 @@ module mpf_req (
   always @(posedge clk) begin
     if (word_send) begin
       word_owner_reg     <= word_pick;
-      word_owner_gen_reg <= wait_gen_reg[word_pick];
-      word_data_reg      <= vbuf_data_reg[word_vbuf][word_index*`MPF_WORD_W+:`MPF_WORD_W];
+      word_owner_gen_reg <= word_gen;
+      word_data_reg      <= word_data;
     end
     if (note_send) begin
       note_owner_reg     <= note_pick;
-      note_owner_gen_reg <= wait_gen_reg[note_pick];
-      note_reason_reg    <= wait_reason_reg[note_pick];
+      note_owner_gen_reg <= note_gen;
+      note_reason_reg    <= note_reason;
+      note_full_reg      <= note_full;
     end
     if (head_fire) begin
       issue_type_reg  <= queue_type_reg[0];
@@ -520,10 +622,13 @@ module mpf_req (
     cnt_next[`MPF_CNT_DROP_STALE*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] =
         {2'b00, xreq_stale} + {2'b00, lread_stale};
     cnt_next[`MPF_CNT_DROP_TLB_STALE*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] =
-        {2'b00, xreq_tlb_stale} + (ctx_switch ? 3'd0 : {2'b00, withdrawn[0]} +
-        {2'b00, withdrawn[1]});
+        {2'b00, xreq_tlb_stale} + (withdraw_tlb ? {2'b00, withdrawn[0]} +
+        {2'b00, withdrawn[1]} : 3'd0);
     cnt_next[`MPF_CNT_DROP_WITHDRAW*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] =
-        ctx_switch ? {2'b00, withdrawn[0]} + {2'b00, withdrawn[1]} : 3'd0;
+        withdraw_tlb ? 3'd0 : {2'b00, withdrawn[0]} + {2'b00, withdrawn[1]};
+    cnt_next[`MPF_CNT_DROP_VBUF_FULL*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = {
+      2'b00, note_valid_reg & note_full_reg
+    };
     cnt_next[`MPF_CNT_DROP_FILTER*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = {
       2'b00, read_dup | prefetch_dup
     };
@@ -543,9 +648,11 @@ module mpf_req (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cnt_reg <= {(`MPF_NUM_CNT * `MPF_CNT_INC_W) {1'b0}};
+      cnt_reg       <= {(`MPF_NUM_CNT * `MPF_CNT_INC_W) {1'b0}};
+      tgen_last_reg <= {`MPF_TGEN_W{1'b0}};
     end else begin
-      cnt_reg <= cnt_next;
+      cnt_reg       <= cnt_next;
+      tgen_last_reg <= xlat_tgen;
     end
   end
 
@@ -553,7 +660,7 @@ module mpf_req (
   assign s_xreq_ready      = rst_n & ~withdraw & ~queue_valid_reg[1];
   assign s_lread_ready     = rst_n & ~withdraw;
   assign m_l2_rsp_ready    = rst_n;
-  assign m_l2_req_valid    = rst_n & queue_valid_reg[0];
+  assign m_l2_req_valid    = rst_n & queue_valid_reg[0] & ~xlat_flush;
   assign m_l2_req_type     = queue_type_reg[0];
   assign m_l2_req_line     = queue_line_reg[0];
   assign m_l2_req_tag      = queue_tag_reg[0];

@@ -32,7 +32,7 @@ module mpf_req_checker (
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_l2_req_valid && !m_l2_req_ready && !ctx_switch && !xlat_flush |=>
-      m_l2_req_valid && $stable(
+      (m_l2_req_valid || xlat_flush) && $stable(
       m_l2_req_type
   ) && $stable(
       m_l2_req_line
@@ -56,7 +56,10 @@ module mpf_req_checker (
   assert property (@(posedge clk) disable iff (!rst_n) m_l2_req_valid |-> q_valid[0]);
 
   a_queue_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) push |=> m_l2_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) push |=> m_l2_req_valid || xlat_flush);
+
+  a_no_issue_on_flush_line :
+  assert property (@(posedge clk) disable iff (!rst_n) xlat_flush |-> !m_l2_req_valid);
 
   a_queue_current_gen :
   assert property (@(posedge clk) disable iff (!rst_n)
