@@ -16,6 +16,11 @@ export SDC_FILE = $(MPF_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# ABC maps each module on its own. Flattened, the whole block is one network of about
+# 600,000 cells, and the choice computation (&dch) of the speed script does not finish on
+# it, nor on mpf_req, where the filter hit feeds the queue push and the waiter table.
+export SYNTH_HIERARCHICAL = 1
+
 # the platform adder map builds ripple adders from full-adder cells, so it is
 # left empty and abc maps the adders
 export ADDER_MAP_FILE =
