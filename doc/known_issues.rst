@@ -80,10 +80,6 @@ Design
    * - Output register of ``mpf_xlat`` and translation enable
      - A request already in the ``mpf_xlat`` output register when
        ``s_ctx_xlat_en`` falls can still issue, one request at most.
-   * - Chain-select flips not counted when lost
-     - Each link bank queues up to 8 flips toward the dependence table. A
-       flip lost to a full queue is not counted, because no counter index
-       was assigned to it.
    * - Possible second hop chase
      - An op of the same producer that reaches the last link stage within
        about two cycles of a hop-allocating op does not yet see the chase as
@@ -107,10 +103,6 @@ Design
      - When all four value-buffer lines are held with words still to
        deliver, a waiting chase entry gets an ``OTHER`` notice that no
        counter records.
-   * - Link op queue push in a clear cycle
-     - ``mpf_link_queue`` discards a push made in the cycle of a context
-       switch. Whether ``mpf_link`` ever pushes then, and so whether an op
-       could vanish without a count, has not been checked.
 
 Verification
 ------------

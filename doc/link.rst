@@ -327,7 +327,8 @@ Queues and buffers
      - Candidates that do not fit are dropped (``DROP_QUEUE_DIRECT``)
    * - Chain-select flip queue, per bank
      - 8
-     - The flip is lost without a count
+     - Flips that do not fit are lost and counted (``DROP_FLIP``); the lower
+       slot is queued first
 
 A bank serves one op per cycle and receives at most two. The queue depth
 covers the worst burst the block is specified for: a 256-entry reorder buffer
@@ -347,6 +348,12 @@ op in cycle 3 finishes its table write. Records of the switch cycle carry the
 new generation and proceed. Direct candidates, allocations and probes are
 also gated by ``gen == ctx_gen`` at the output. The table, its valid, pending
 and proven flags and the flip queue are kept.
+
+No op is ever pushed into a bank queue in the cycle of ``ctx_switch``. The
+producer test treats every registered record as stale in that cycle, so the
+queue's rule that a push made while it clears is discarded never loses an op.
+The bound checker asserts that no push arrives in a clear cycle
+(``a_queue_no_push_in_clear``).
 
 Reset clears every valid flag, the queues, the OB, the pending and proven
 arrays and the pipeline valids. The table RAM is not cleared, because its
@@ -374,6 +381,9 @@ Event counts
      - Entry allocations
    * - ``DROP_QUEUE_DIRECT``
      - Direct candidate dropped at a full candidate buffer
+   * - ``DROP_FLIP``
+     - Chain-select flip lost to a full flip queue (up to 4 per bank and
+       cycle)
 
 Counts above 7 in one cycle are carried over and reported in later cycles, so
 the totals are exact.
@@ -423,7 +433,9 @@ event counts with a reference model written from this document
 (``link_ref.h``), which handles records one at a time in program order. The
 checker ``rtl/sva/mpf_link_checker.sv`` is bound in and asserts queue bounds,
 one op per bank and cycle, forwarding source, the marker rule, generation of
-outgoing candidates and allocations, and the OB age order.
+outgoing candidates and allocations, the OB age order, and that no op is
+pushed in a clear cycle. Every case also requires the ``DROP_FLIP`` total to
+equal the reference flips that did not leave the bank.
 
 Run it with ``make -C dv/unit/link``. It prints one line per case and ends
 with ``N passed, N failed``.
@@ -457,6 +469,11 @@ with ``N passed, N failed``.
      - First conflict clears the bit, the second allocates
    * - flip
      - First flip after three mismatches, with the consumer's index
+   * - flip_overflow
+     - Two producers of one bank with four mismatching consumers each give
+       four flips per op, more than one per cycle. The flips that leave are
+       the reference flips in order less exactly the counted ``DROP_FLIP``
+       losses, and at least one is lost
    * - runahead
      - Distances for ``K`` = 1, 2, 3 after LATE and DUP events; direct
        candidates stop while proven
@@ -477,4 +494,4 @@ with ``N passed, N failed``.
 
 The reference does not model cycles, so apart from ``ob_expire`` the cases
 keep the OB below 16 live observations and, except where stated, the bank
-queues short. All 13 cases pass on this version, with the checker bound.
+queues short. All 14 cases pass on this version, with the checker bound.

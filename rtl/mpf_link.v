@@ -418,6 +418,7 @@ module mpf_link (
   wire [ 5*L-1:0] cnt_purge;
   wire [ 3*L-1:0] cnt_recognized;
   wire [ 3*L-1:0] cnt_direct_drop;
+  wire [ 3*L-1:0] cnt_flip_drop;
   wire [   L-1:0] flip_valid;
   wire [L*`MPF_CSEL_IDX_W-1:0] flip_index;
 
@@ -527,7 +528,8 @@ module mpf_link (
           .cnt_purge           (cnt_purge[g*5+:5]),
           .cnt_recognized      (cnt_recognized[g*3+:3]),
           .cnt_allocated       (cnt_allocated[g]),
-          .cnt_direct_drop     (cnt_direct_drop[g*3+:3])
+          .cnt_direct_drop     (cnt_direct_drop[g*3+:3]),
+          .cnt_flip_drop       (cnt_flip_drop[g*3+:3])
       );
     end
   endgenerate
@@ -554,9 +556,11 @@ module mpf_link (
   wire [7:0] purge_inc = {3'd0, cnt_purge[0+:5]} + {3'd0, cnt_purge[5+:5]};
   wire [7:0] recognized_inc = {5'd0, cnt_recognized[0+:3]} + {5'd0, cnt_recognized[3+:3]};
   wire [7:0] direct_inc = {5'd0, cnt_direct_drop[0+:3]} + {5'd0, cnt_direct_drop[3+:3]};
+  wire [7:0] flip_inc = {5'd0, cnt_flip_drop[0+:3]} + {5'd0, cnt_flip_drop[3+:3]};
   wire [CW-1:0] purge_out;
   wire [CW-1:0] recognized_out;
   wire [CW-1:0] direct_out;
+  wire [CW-1:0] flip_out;
 
   mpf_link_count u_cnt_purge (
       .clk  (clk),
@@ -579,6 +583,13 @@ module mpf_link (
       .out  (direct_out)
   );
 
+  mpf_link_count u_cnt_flip (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inc  (flip_inc),
+      .out  (flip_out)
+  );
+
   reg [`MPF_NUM_CNT*CW-1:0] cnt_inc;
   always @(*) begin
     cnt_inc = {(`MPF_NUM_CNT * CW) {1'b0}};
@@ -590,6 +601,7 @@ module mpf_link (
       1'b0, {1'b0, cnt_allocated[0]} + {1'b0, cnt_allocated[1]}
     };
     cnt_inc[`MPF_CNT_DROP_QUEUE_DIRECT*CW+:CW] = direct_out;
+    cnt_inc[`MPF_CNT_DROP_FLIP*CW+:CW] = flip_out;
   end
   assign m_cnt_inc = cnt_inc;
 

@@ -98,7 +98,8 @@ module mpf_link_bank #(
     output wire [4:0] cnt_purge,
     output wire [2:0] cnt_recognized,
     output wire       cnt_allocated,
-    output wire [2:0] cnt_direct_drop
+    output wire [2:0] cnt_direct_drop,
+    output wire [2:0] cnt_flip_drop
 );
 
   localparam integer S = `MPF_LINK_SLOTS;
@@ -730,6 +731,7 @@ module mpf_link_bank #(
   reg [2:0] flip_tail_reg;
   reg [3:0] flip_count_reg;
   reg [2:0] flip_pushes;
+  reg [2:0] flip_lost;
   reg [S-1:0] flip_write;
   reg [3*S-1:0] flip_write_ptr;
   wire flip_pop = (flip_count_reg != 4'd0);
@@ -739,11 +741,15 @@ module mpf_link_bank #(
     integer i;
 
     flip_pushes = 3'd0;
+    flip_lost   = 3'd0;
     for (i = 0; i < S; i = i + 1) begin
       flip_write[i] = flip[i] && (({1'b0, flip_pushes} + flip_count_reg) < FLIP_DEPTH[3:0]);
       flip_write_ptr[i*3+:3] = flip_tail_reg + flip_pushes;
       if (flip_write[i]) begin
         flip_pushes = flip_pushes + 3'd1;
+      end
+      if (flip[i] && !flip_write[i]) begin
+        flip_lost = flip_lost + 3'd1;
       end
     end
   end
@@ -777,5 +783,6 @@ module mpf_link_bank #(
   assign cnt_purge = purge_count + {2'b00, (s3_op_reg && s3_hit_reg) ? unplaced : 3'd0};
   assign cnt_recognized = recognized;
   assign cnt_allocated = s3_alloc;
+  assign cnt_flip_drop = flip_lost;
 
 endmodule

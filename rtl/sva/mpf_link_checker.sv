@@ -13,6 +13,9 @@ module mpf_link_checker #(
     input wire [5:0] queue_count_1,
     input wire [1:0] queue_pop,
     input wire [1:0] queue_head_valid,
+    input wire [1:0] queue_push_0,
+    input wire [1:0] queue_push_1,
+    input wire queue_clear,
     input wire [1:0] bypass,
 
     input wire [1:0] s3_op,
@@ -90,6 +93,11 @@ module mpf_link_checker #(
   a_queue_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) (queue_pop & ~queue_head_valid) == 2'b00);
 
+  // the queue discards a push made while it clears, so none may arrive then
+  a_queue_no_push_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_clear |->
+                   (queue_push_0 | queue_push_1) == 2'b00);
+
   // one table op per bank and cycle
   a_one_op :
   assert property (@(posedge clk) disable iff (!rst_n) (queue_pop & bypass) == 2'b00);
@@ -145,6 +153,9 @@ bind mpf_link mpf_link_checker u_link_checker (
     .queue_count_1(g_bank[1].u_queue.count_reg),
     .queue_pop(q_pop),
     .queue_head_valid(q_head_valid),
+    .queue_push_0(q_push_valid[0]),
+    .queue_push_1(q_push_valid[1]),
+    .queue_clear(ctx_switch),
     .bypass(bypass),
     .s3_op({g_bank[1].u_bank.s3_op_reg, g_bank[0].u_bank.s3_op_reg}),
     .s3_forward({g_bank[1].u_bank.s3_forward_reg, g_bank[0].u_bank.s3_forward_reg}),

@@ -79,7 +79,8 @@ struct Outputs {
 };
 
 struct Counts {
-  uint64_t purge = 0, expire = 0, recognized = 0, allocated = 0, queue_drop = 0, direct_drop = 0;
+  uint64_t purge = 0, expire = 0, recognized = 0, allocated = 0, queue_drop = 0, direct_drop = 0,
+           flip_drop = 0;
 };
 
 struct Config {

@@ -239,10 +239,11 @@ class Bench {
       }
       if (any) activity.push_back({now, b});
     }
-    uint64_t *f[6] = {&got_cnt.purge,     &got_cnt.expire,     &got_cnt.recognized,
-                      &got_cnt.allocated, &got_cnt.queue_drop, &got_cnt.direct_drop};
-    int idx[6] = {2, 1, 35, 36, 3, 8};
-    for (int i = 0; i < 6; i++) *f[i] += get(dut->m_cnt_inc, idx[i] * 3, 3);
+    uint64_t *f[7] = {&got_cnt.purge,      &got_cnt.expire,      &got_cnt.recognized,
+                      &got_cnt.allocated,  &got_cnt.queue_drop,  &got_cnt.direct_drop,
+                      &got_cnt.flip_drop};
+    int idx[7] = {2, 1, 35, 36, 3, 8, 40};
+    for (int i = 0; i < 7; i++) *f[i] += get(dut->m_cnt_inc, idx[i] * 3, 3);
   }
 
   // runs a program; switch_at names a cycle with a context switch
@@ -340,8 +341,9 @@ static std::string show_notice(const Notice &x) {
 static std::string show_int(const int &x) { return std::to_string(x); }
 
 // the RTL stream must be the reference stream less exactly the counted drops
-static uint64_t subsequence(Check &c, int bank, const std::vector<Cand> &got,
-                            const std::vector<Cand> &exp) {
+template <class T>
+static uint64_t subsequence(Check &c, const char *what, int bank, const std::vector<T> &got,
+                            const std::vector<T> &exp) {
   size_t j = 0;
   uint64_t skipped = 0;
   for (size_t i = 0; i < got.size(); i++) {
@@ -350,7 +352,9 @@ static uint64_t subsequence(Check &c, int bank, const std::vector<Cand> &got,
       skipped++;
     }
     if (j == exp.size()) {
-      c.expect(false, "direct candidate not in the reference stream", bank, i);
+      char buf[128];
+      snprintf(buf, sizeof buf, "%s not in the reference stream", what);
+      c.expect(false, buf, bank, i);
       return skipped;
     }
     j++;
@@ -358,18 +362,25 @@ static uint64_t subsequence(Check &c, int bank, const std::vector<Cand> &got,
   return skipped + (exp.size() - j);
 }
 
-static void compare(Check &c, Bench &bench, Model &m, bool direct_drops = false) {
+static void compare(Check &c, Bench &bench, Model &m, bool direct_drops = false,
+                    bool flip_drops = false) {
   uint64_t skipped = 0;
+  uint64_t flips_lost = 0;
   for (int b = 0; b < 2; b++) {
     if (direct_drops)
-      skipped += subsequence(c, b, bench.got[b].cand, m.out[b].cand);
+      skipped += subsequence(c, "direct candidate", b, bench.got[b].cand, m.out[b].cand);
     else
       same_list(c, "direct candidate", b, bench.got[b].cand, m.out[b].cand, show_cand);
     same_list(c, "allocation", b, bench.got[b].alloc, m.out[b].alloc, show_alloc);
     same_list(c, "probe", b, bench.got[b].probe, m.out[b].probe, show_probe);
     same_list(c, "run-ahead notice", b, bench.got[b].notice, m.out[b].notice, show_notice);
-    same_list(c, "chain-select flip", b, bench.got[b].flip, m.out[b].flip, show_int);
+    if (flip_drops)
+      flips_lost += subsequence(c, "chain-select flip", b, bench.got[b].flip, m.out[b].flip);
+    else
+      same_list(c, "chain-select flip", b, bench.got[b].flip, m.out[b].flip, show_int);
   }
+  c.expect(bench.got_cnt.flip_drop == flips_lost, "flip drop count", bench.got_cnt.flip_drop,
+           flips_lost);
   c.expect(bench.got_cnt.purge == m.cnt.purge, "OB purge count", bench.got_cnt.purge, m.cnt.purge);
   c.expect(bench.got_cnt.expire == m.cnt.expire, "OB expire count", bench.got_cnt.expire,
            m.cnt.expire);
@@ -706,6 +717,36 @@ static int test_flip(Bench &bench) {
   c.expect(bench.got[1].flip.size() >= 1 && bench.got[1].flip[0] == (C & 255), "first flip index",
            bench.got[1].flip.empty() ? -1 : bench.got[1].flip[0], C & 255);
   c.expect(m.out[1].flip.size() == 4, "reference flip count", m.out[1].flip.size(), 4);
+  return c.fails;
+}
+
+// four flips per op from two producers of one bank overrun the eight-entry flip queue
+static int test_flip_overflow(Bench &bench) {
+  Check c{"flip queue overflow"};
+  Config cfg = base_config();
+  bench.reset(cfg);
+  Model m;
+  m.cfg = cfg;
+  Program p;
+  const uint16_t producers[2] = {P, Q};
+  const uint16_t consumers[2][4] = {{0x4562, 0x4664, 0x4766, 0x4868},
+                                    {0x5a72, 0x5b74, 0x5c76, 0x5d78}};
+  std::mt19937_64 rng(23);
+  for (int i = 0; i < 24; i++) {
+    uint16_t s[2];
+    for (int k = 0; k < 2; k++) s[k] = p.producer(producers[k], 0x100 + 8 * i, 0x8000 + 0x40 * i);
+    for (int k = 0; k < 2; k++)
+      for (int j = 0; j < 4; j++)
+        p.consumer(consumers[k][j], rng() & 0xffffffffff0ull, producers[k], s[k]);
+  }
+  feed(m, p);
+  bench.run(p);
+  compare(c, bench, m, false, true);
+  size_t expected = m.out[1].flip.size();
+  c.expect(expected >= 64, "reference flips", expected, 64);
+  c.expect(bench.got_cnt.flip_drop > 0, "flips lost to the full queue", bench.got_cnt.flip_drop, 0);
+  c.expect(bench.got[1].flip.size() + bench.got_cnt.flip_drop == expected, "flips kept and lost",
+           bench.got[1].flip.size() + bench.got_cnt.flip_drop, expected);
   return c.fails;
 }
 
@@ -1050,6 +1091,7 @@ int main(int argc, char **argv) {
       {"back_to_back", test_back_to_back}, {"line_merge", test_line_merge},
       {"slot_replace", test_slot_replace}, {"self_loop", test_self_loop},
       {"hysteresis", test_hysteresis},   {"flip", test_flip},
+      {"flip_overflow", test_flip_overflow},
       {"runahead", test_runahead},       {"hop", test_hop},
       {"context_switch", test_context_switch}, {"random", test_random},
       {"ob_expire", test_ob_expire},
