@@ -328,12 +328,12 @@ module mpf_dep (
     for (i = 0; i < `MPF_LANES; i = i + 1) begin
       for (s = 0; s < SOURCES; s = s + 1) begin
         for (r = 0; r < REGS; r = r + 1) begin
-          if (read_select_reg[(i*SOURCES+s)*REGS+r]) begin
-            item[((i*SOURCES+s)*2+0)*CHAIN_W+:CHAIN_W] =
-                item[((i*SOURCES+s)*2+0)*CHAIN_W+:CHAIN_W] | marked_chain0[r*CHAIN_W+:CHAIN_W];
-            item[((i*SOURCES+s)*2+1)*CHAIN_W+:CHAIN_W] =
-                item[((i*SOURCES+s)*2+1)*CHAIN_W+:CHAIN_W] | marked_chain1[r*CHAIN_W+:CHAIN_W];
-          end
+          item[((i*SOURCES+s)*2+0)*CHAIN_W+:CHAIN_W] =
+              item[((i*SOURCES+s)*2+0)*CHAIN_W+:CHAIN_W] |
+              ({CHAIN_W{read_select_reg[(i*SOURCES+s)*REGS+r]}} & marked_chain0[r*CHAIN_W+:CHAIN_W]);
+          item[((i*SOURCES+s)*2+1)*CHAIN_W+:CHAIN_W] =
+              item[((i*SOURCES+s)*2+1)*CHAIN_W+:CHAIN_W] |
+              ({CHAIN_W{read_select_reg[(i*SOURCES+s)*REGS+r]}} & marked_chain1[r*CHAIN_W+:CHAIN_W]);
         end
       end
     end
@@ -466,6 +466,9 @@ module mpf_dep (
   // table update
   reg [REGS*CHAIN_W-1:0] dt_chain0_next;
   reg [REGS*CHAIN_W-1:0] dt_chain1_next;
+  reg written;
+  reg [CHAIN_W-1:0] write0;
+  reg [CHAIN_W-1:0] write1;
 
   always @* begin : b_update
     integer i;
@@ -478,11 +481,19 @@ module mpf_dep (
         dt_chain0_next[r*CHAIN_W+VALID_BIT] = 1'b0;
         dt_chain1_next[r*CHAIN_W+VALID_BIT] = 1'b0;
       end
+
+      // at most one lane writes a register, the youngest
+      written = 1'b0;
+      write0  = {CHAIN_W{1'b0}};
+      write1  = {CHAIN_W{1'b0}};
       for (i = 0; i < `MPF_LANES; i = i + 1) begin
-        if (write_select_reg[i*REGS+r]) begin
-          dt_chain0_next[r*CHAIN_W+:CHAIN_W] = result0[i*CHAIN_W+:CHAIN_W];
-          dt_chain1_next[r*CHAIN_W+:CHAIN_W] = result1[i*CHAIN_W+:CHAIN_W];
-        end
+        written = written | write_select_reg[i*REGS+r];
+        write0  = write0 | ({CHAIN_W{write_select_reg[i*REGS+r]}} & result0[i*CHAIN_W+:CHAIN_W]);
+        write1  = write1 | ({CHAIN_W{write_select_reg[i*REGS+r]}} & result1[i*CHAIN_W+:CHAIN_W]);
+      end
+      if (written) begin
+        dt_chain0_next[r*CHAIN_W+:CHAIN_W] = write0;
+        dt_chain1_next[r*CHAIN_W+:CHAIN_W] = write1;
       end
     end
   end

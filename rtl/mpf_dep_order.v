@@ -15,22 +15,20 @@ module mpf_dep_order (
     output wire same
 );
 
-  wire [`MPF_STAMP_W:0] difference = {1'b0, a_stamp} - {1'b0, b_stamp};
-  wire stamp_equal = difference[`MPF_STAMP_W-1:0] == 0;
-  wire hash_equal = a_hash == b_hash;
-  wire hash_greater = a_hash > b_hash;
+  localparam integer KEY_W = 2 + `MPF_STAMP_W + `MPF_HASH_W;
 
-  // smaller age behind the counter ranks higher, and a wrapped stamp is the older one
-  wire a_above_raw = !stamp_equal && !difference[`MPF_STAMP_W];
-  wire a_stamp_greater = a_wrapped == b_wrapped ? a_above_raw : b_wrapped;
+  // rank key: not old, then not wrapped, then stamp, then hash; a wrapped stamp
+  // is more than one lap behind the counter and so the older one
+  wire [KEY_W-1:0] a_key = {!a_old, !a_wrapped, a_stamp, a_hash};
+  wire [KEY_W-1:0] b_key = {!b_old, !b_wrapped, b_stamp, b_hash};
 
-  wire a_greater = (!a_old && b_old) ||
-      (a_old == b_old && (a_stamp_greater || (stamp_equal && hash_greater)));
-  wire b_greater = (a_old && !b_old) ||
-      (a_old == b_old && !a_stamp_greater && !(stamp_equal && (hash_greater || hash_equal)));
+  // one magnitude compare gives both orders
+  wire a_greater = a_key > b_key;
+  wire key_equal = a_key == b_key;
+  wire b_greater = !a_greater && !key_equal;
 
   // equal chains tie to the lower item, which is a
-  assign same      = stamp_equal && hash_equal;
+  assign same      = a_stamp == b_stamp && a_hash == b_hash;
   assign a_beats_b = a_greater || (same && !b_greater);
   assign b_beats_a = b_greater;
 

@@ -192,6 +192,7 @@ module mpf_link_bank #(
   reg [KW-1:0] s3_k_reg;
   reg s3_hop_active_reg;
   reg s3_hop_parked_reg;
+  reg [4:0] s3_purge_reg;
   reg [S-1:0] s3_obs_valid_reg;
   reg [S*HW-1:0] s3_obs_hash_reg;
   reg [S*A*BW-1:0] s3_obs_beta_reg;
@@ -407,9 +408,11 @@ module mpf_link_bank #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s3_op_reg <= 1'b0;
+      s3_op_reg    <= 1'b0;
+      s3_purge_reg <= 5'd0;
     end else begin
-      s3_op_reg <= s2_op;
+      s3_op_reg    <= s2_op;
+      s3_purge_reg <= purge_count;
     end
   end
 
@@ -736,21 +739,28 @@ module mpf_link_bank #(
   reg [3*S-1:0] flip_write_ptr;
   wire flip_pop = (flip_count_reg != 4'd0);
 
-  // flips beyond the free space are lost
+  // flips beyond the free space are lost; each slot's place comes from a
+  // count of the lower flips, so the slots do not wait on each other
+  reg [3:0] flip_room;
+  reg [2:0] flips_below;
+
   always @(*) begin : p_flip_pushes
     integer i;
+    integer j;
 
+    flip_room   = FLIP_DEPTH[3:0] - flip_count_reg;
     flip_pushes = 3'd0;
     flip_lost   = 3'd0;
+    flips_below = 3'd0;
     for (i = 0; i < S; i = i + 1) begin
-      flip_write[i] = flip[i] && (({1'b0, flip_pushes} + flip_count_reg) < FLIP_DEPTH[3:0]);
-      flip_write_ptr[i*3+:3] = flip_tail_reg + flip_pushes;
-      if (flip_write[i]) begin
-        flip_pushes = flip_pushes + 3'd1;
+      flips_below = 3'd0;
+      for (j = 0; j < i; j = j + 1) begin
+        flips_below = flips_below + {2'b00, flip[j]};
       end
-      if (flip[i] && !flip_write[i]) begin
-        flip_lost = flip_lost + 3'd1;
-      end
+      flip_write[i] = flip[i] && ({1'b0, flips_below} < flip_room);
+      flip_write_ptr[i*3+:3] = flip_tail_reg + flips_below;
+      flip_pushes = flip_pushes + {2'b00, flip_write[i]};
+      flip_lost = flip_lost + {2'b00, flip[i] && !flip_write[i]};
     end
   end
 
@@ -780,7 +790,8 @@ module mpf_link_bank #(
   assign m_flip_index = flip_fifo_reg[flip_head_reg];
 
   // event counts
-  assign cnt_purge = purge_count + {2'b00, (s3_op_reg && s3_hit_reg) ? unplaced : 3'd0};
+  // purges of the op ahead are counted a cycle late to keep the count off the selection path
+  assign cnt_purge = s3_purge_reg + {2'b00, (s3_op_reg && s3_hit_reg) ? unplaced : 3'd0};
   assign cnt_recognized = recognized;
   assign cnt_allocated = s3_alloc;
   assign cnt_flip_drop = flip_lost;

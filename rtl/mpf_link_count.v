@@ -9,14 +9,18 @@ module mpf_link_count (
 
   localparam [7:0] FIELD_MAX = (1 << `MPF_CNT_INC_W) - 1;
 
+  // the increment is registered first, so every count leaves one cycle late
+  reg  [7:0] inc_reg;
   reg  [7:0] rest_reg;
-  wire [7:0] total = rest_reg + inc;
+  wire [7:0] total = rest_reg + inc_reg;
   wire [7:0] sent = (total > FIELD_MAX) ? FIELD_MAX : total;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      inc_reg  <= 8'd0;
       rest_reg <= 8'd0;
     end else begin
+      inc_reg  <= inc;
       rest_reg <= total - sent;
     end
   end

@@ -88,9 +88,12 @@ module mpf_link_ob #(
   reg [VW*S*L-1:0] sel_va_c;
   reg [SEQ_W-1:0] age;
   reg visible;
-  reg [2:0] rank;
+  reg [4:0] rank;
   reg [N-1:0] younger;
+  reg [S-1:0] at_rank;
 
+  // the rank is a popcount and the choice an and-or over one-hot ranks,
+  // because a serial count and a priority chain here ran into the subtraction
   always @(*) begin : p_cand_c
     integer i;
     integer j;
@@ -105,8 +108,9 @@ module mpf_link_ob #(
     sel_va_c = {(VW * S * L) {1'b0}};
     age = {SEQ_W{1'b0}};
     visible = 1'b0;
-    rank = 3'd0;
+    rank = 5'd0;
     younger = {N{1'b0}};
+    at_rank = {S{1'b0}};
     for (b = 0; b < L; b = b + 1) begin
       for (i = 0; i < N; i = i + 1) begin
         age = op_seq[b*SEQ_W+:SEQ_W] - seq_reg[i];
@@ -119,29 +123,27 @@ module mpf_link_ob #(
           stg_prod_hash[0+:HW] == op_hash[b*HW+:HW];
 
       // the same-group entry is the newest
-      if (cand_c[b*C+N]) begin
-        sel_valid_c[b*S] = 1'b1;
-        sel_pos_c[(b*S)*5+:5] = N[4:0];
-        sel_stamp_c[(b*S)*TW+:TW] = stg_prod_stamp[0+:TW];
-        sel_cons_c[(b*S)*HW+:HW] = stg_cons_hash[0+:HW];
-        sel_va_c[(b*S)*VW+:VW] = stg_va[0+:VW];
-      end
+      sel_valid_c[b*S] = cand_c[b*C+N];
+      sel_pos_c[(b*S)*5+:5] = {5{cand_c[b*C+N]}} & N[4:0];
+      sel_stamp_c[(b*S)*TW+:TW] = {TW{cand_c[b*C+N]}} & stg_prod_stamp[0+:TW];
+      sel_cons_c[(b*S)*HW+:HW] = {HW{cand_c[b*C+N]}} & stg_cons_hash[0+:HW];
+      sel_va_c[(b*S)*VW+:VW] = {VW{cand_c[b*C+N]}} & stg_va[0+:VW];
+
       for (i = 0; i < N; i = i + 1) begin
         younger = cand_c[b*C+:N] & older_reg[i];
-        rank = {2'b00, cand_c[b*C+N]};
+        rank = {4'd0, cand_c[b*C+N]};
         for (j = 0; j < N; j = j + 1) begin
-          if (younger[j] && rank != 3'd4) begin
-            rank = rank + 3'd1;
-          end
+          rank = rank + {4'd0, younger[j]};
         end
         for (k = 0; k < S; k = k + 1) begin
-          if (cand_c[b*C+i] && rank == k[2:0]) begin
-            sel_valid_c[b*S+k] = 1'b1;
-            sel_pos_c[(b*S+k)*5+:5] = i[4:0];
-            sel_stamp_c[(b*S+k)*TW+:TW] = prod_stamp_reg[i];
-            sel_cons_c[(b*S+k)*HW+:HW] = cons_hash_reg[i];
-            sel_va_c[(b*S+k)*VW+:VW] = va_reg[i];
-          end
+          at_rank[k] = cand_c[b*C+i] && rank == k[4:0];
+          sel_valid_c[b*S+k] = sel_valid_c[b*S+k] | at_rank[k];
+          sel_pos_c[(b*S+k)*5+:5] = sel_pos_c[(b*S+k)*5+:5] | ({5{at_rank[k]}} & i[4:0]);
+          sel_stamp_c[(b*S+k)*TW+:TW] = sel_stamp_c[(b*S+k)*TW+:TW] |
+              ({TW{at_rank[k]}} & prod_stamp_reg[i]);
+          sel_cons_c[(b*S+k)*HW+:HW] = sel_cons_c[(b*S+k)*HW+:HW] |
+              ({HW{at_rank[k]}} & cons_hash_reg[i]);
+          sel_va_c[(b*S+k)*VW+:VW] = sel_va_c[(b*S+k)*VW+:VW] | ({VW{at_rank[k]}} & va_reg[i]);
         end
       end
     end
@@ -166,7 +168,10 @@ module mpf_link_ob #(
   reg [N-1:0] second_free;
   reg [N-1:0] target[0:L-1];
   reg [L-1:0] expire;
-  reg [1:0] older_count;
+  reg [4:0] older_count;
+  reg [N-1:0] free;
+  reg [N-1:0] rest;
+  reg [N-1:0] below;
   reg [1:0] need;
   reg [1:0] free_seen;
 
@@ -202,35 +207,38 @@ module mpf_link_ob #(
         spare = spare & ~replace_hit[b];
       end
     end
+
+    // counts and prefix ors rather than running counters, to keep the
+    // insertion short behind the removals of the banks
     for (i = 0; i < N; i = i + 1) begin
-      older_count = 2'd0;
+      older_count = 5'd0;
       for (j = 0; j < N; j = j + 1) begin
-        if (spare[j] && older_reg[j][i] && older_count != 2'd2) begin
-          older_count = older_count + 2'd1;
-        end
+        older_count = older_count + {4'd0, spare[j] && older_reg[j][i]};
       end
-      oldest[i] = spare[i] && older_count == 2'd0;
-      second[i] = spare[i] && older_count == 2'd1;
+      oldest[i] = spare[i] && older_count == 5'd0;
+      second[i] = spare[i] && older_count == 5'd1;
     end
 
-    first_free  = {N{1'b0}};
-    second_free = {N{1'b0}};
-    free_seen   = 2'd0;
+    free = ~kept;
     for (i = 0; i < N; i = i + 1) begin
-      if (!kept[i]) begin
-        if (free_seen == 2'd0) begin
-          first_free[i] = 1'b1;
-        end else if (free_seen == 2'd1) begin
-          second_free[i] = 1'b1;
-        end
-        if (free_seen != 2'd2) begin
-          free_seen = free_seen + 2'd1;
-        end
+      below = {N{1'b0}};
+      for (j = 0; j < i; j = j + 1) begin
+        below[j] = free[j];
       end
+      first_free[i] = free[i] && below == {N{1'b0}};
     end
+    rest = free & ~first_free;
+    for (i = 0; i < N; i = i + 1) begin
+      below = {N{1'b0}};
+      for (j = 0; j < i; j = j + 1) begin
+        below[j] = rest[j];
+      end
+      second_free[i] = rest[i] && below == {N{1'b0}};
+    end
+    free_seen = (free == {N{1'b0}}) ? 2'd0 : (rest == {N{1'b0}}) ? 2'd1 : 2'd2;
 
     // new entries take free entries first, then the oldest ones
-    need   = 2'd0;
+    need = 2'd0;
     expire = {L{1'b0}};
     for (b = 0; b < L; b = b + 1) begin
       target[b] = {N{1'b0}};

@@ -75,7 +75,15 @@ module mpf_link_update #(
   reg [S*SUM_W-1:0] add_a;
   reg [S*SUM_W-1:0] add_b;
   wire [S*SUM_W-1:0] add_sum;
-  reg [HW-1:0] hash_in;
+  reg any_high;
+  reg any_odd;
+  reg any_three;
+  reg all_high;
+  reg all_odd_high;
+  reg all_odd_low;
+  reg [A-1:0] newcomer_ok;
+  reg [HW-1:0] newcomer_hash;
+  reg [BW-1:0] newcomer_beta[0:A-1];
 
   always @(*) begin : p_slot_valid
     integer s;
@@ -92,10 +100,22 @@ module mpf_link_update #(
         beta[s][a] = slots[s*SLOT_W+F_ALPHA+a*ALPHA_W+:BW];
         q[s][a] = slots[s*SLOT_W+F_ALPHA+a*ALPHA_W+BW+:QW];
       end
-      for (a = A - 1; a >= 0; a = a - 1) begin
-        if (q[s][a] >= best_q[s]) begin
-          best_q[s] = q[s][a];
+
+      // highest Q, ties to the smaller alpha, found in parallel
+      any_high  = 1'b0;
+      any_odd   = 1'b0;
+      any_three = 1'b0;
+      for (a = 0; a < A; a = a + 1) begin
+        any_high  = any_high | q[s][a][1];
+        any_odd   = any_odd | q[s][a][0];
+        any_three = any_three | (q[s][a] == Q_MAX);
+      end
+      best_q[s] = {any_high, any_high ? any_three : any_odd};
+      found = 1'b0;
+      for (a = 0; a < A; a = a + 1) begin
+        if (!found && q[s][a] == best_q[s]) begin
           best_alpha[s] = a[1:0];
+          found = 1'b1;
         end
       end
     end
@@ -136,12 +156,19 @@ module mpf_link_update #(
         found = 1'b1;
       end
     end
-    low_q = Q_MAX;
-    for (s = S - 1; s >= 0; s = s - 1) begin
-      if (!taken[s] && best_q[s] <= low_q) begin
-        low_q = best_q[s];
+
+    // lowest best Q among the slots not taken, 3 when every slot is taken
+    all_high = 1'b1;
+    all_odd_high = 1'b1;
+    all_odd_low = 1'b1;
+    for (s = 0; s < S; s = s + 1) begin
+      if (!taken[s]) begin
+        all_high = all_high & best_q[s][1];
+        all_odd_high = all_odd_high & best_q[s][0];
+        all_odd_low = all_odd_low & (best_q[s][1] | best_q[s][0]);
       end
     end
+    low_q = {all_high, all_high ? all_odd_high : all_odd_low};
     for (s = 0; s < S; s = s + 1) begin
       if (!found && !taken[s] && best_q[s] == low_q) begin
         victim[s] = 1'b1;
@@ -152,25 +179,41 @@ module mpf_link_update #(
       victim = {S{1'b0}};
     end
 
-    // observation routed to each slot
+    // the newcomer's observation, for the victim slot
+    newcomer_ok   = {A{1'b0}};
+    newcomer_hash = {HW{1'b0}};
+    for (a = 0; a < A; a = a + 1) begin
+      newcomer_beta[a] = {BW{1'b0}};
+    end
+    for (c = 0; c < S; c = c + 1) begin
+      newcomer_ok   = newcomer_ok | ({A{newcomer[c]}} & obs_ok[c*A+:A]);
+      newcomer_hash = newcomer_hash | ({HW{newcomer[c]}} & obs_cons_hash[c*HW+:HW]);
+      for (a = 0; a < A; a = a + 1) begin
+        newcomer_beta[a] = newcomer_beta[a] | ({BW{newcomer[c]}} & obs_beta[(c*A+a)*BW+:BW]);
+      end
+    end
+
+    // observation routed to each slot; a victim is never matched, so the
+    // compare uses the matched observation alone and runs beside the slot choice
     has_obs = {S{1'b0}};
     is_new = victim;
     recognized = 3'd0;
     for (s = 0; s < S; s = s + 1) begin
       new_ok[s] = {A{1'b0}};
-      hash_in   = slot_hash[s];
       for (a = 0; a < A; a = a + 1) begin
         new_beta[s][a] = {BW{1'b0}};
       end
       for (c = 0; c < S; c = c + 1) begin
-        if (match[c][s] || (victim[s] && newcomer[c])) begin
+        if (match[c][s]) begin
           has_obs[s] = 1'b1;
-          new_ok[s] = obs_ok[c*A+:A];
-          hash_in = obs_cons_hash[c*HW+:HW];
+          new_ok[s]  = obs_ok[c*A+:A];
           for (a = 0; a < A; a = a + 1) begin
             new_beta[s][a] = obs_beta[(c*A+a)*BW+:BW];
           end
         end
+      end
+      if (victim[s]) begin
+        has_obs[s] = 1'b1;
       end
 
       for (a = 0; a < A; a = a + 1) begin
@@ -186,7 +229,7 @@ module mpf_link_update #(
         beta_next = beta[s][a];
         if (is_new[s]) begin
           q_next = {QW{1'b0}};
-          beta_next = new_ok[s][a] ? new_beta[s][a] : UNUSABLE;
+          beta_next = newcomer_ok[a] ? newcomer_beta[a] : UNUSABLE;
         end else if (has_obs[s]) begin
           if (equal[s][a]) begin
             q_next = (q[s][a] == Q_MAX) ? Q_MAX : q[s][a] + 2'd1;
@@ -209,7 +252,7 @@ module mpf_link_update #(
       end
       if (is_new[s]) begin
         slots_next[s*SLOT_W+F_VALID] = 1'b1;
-        slots_next[s*SLOT_W+F_HASH+:HW] = hash_in;
+        slots_next[s*SLOT_W+F_HASH+:HW] = newcomer_hash;
       end
       flip[s] = hit && has_obs[s] && !is_new[s] && all_zero;
       flip_index[s*`MPF_CSEL_IDX_W+:`MPF_CSEL_IDX_W] = slot_hash[s][`MPF_CSEL_IDX_W-1:0];
