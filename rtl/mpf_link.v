@@ -177,7 +177,6 @@ module mpf_link (
   wire [      L-1:0] ob_op_group;
   wire [L*(N+1)-1:0] ob_cand;
   wire [    L*S-1:0] ob_sel_valid;
-  wire [  L*S*5-1:0] ob_sel_pos;
   wire [ L*S*TW-1:0] ob_sel_stamp;
   wire [ L*S*HW-1:0] ob_sel_cons_hash;
   wire [ L*S*VW-1:0] ob_sel_va;
@@ -206,7 +205,6 @@ module mpf_link (
       .op_group      (ob_op_group),
       .cand_vec      (ob_cand),
       .sel_valid     (ob_sel_valid),
-      .sel_pos       (ob_sel_pos),
       .sel_stamp     (ob_sel_stamp),
       .sel_cons_hash (ob_sel_cons_hash),
       .sel_va        (ob_sel_va),
@@ -488,7 +486,6 @@ module mpf_link (
           .ob_op_group         (ob_op_group[g]),
           .ob_cand             (ob_cand[g*(N+1)+:N+1]),
           .ob_sel_valid        (ob_sel_valid[g*S+:S]),
-          .ob_sel_pos          (ob_sel_pos[g*S*5+:S*5]),
           .ob_sel_stamp        (ob_sel_stamp[g*S*TW+:S*TW]),
           .ob_sel_cons_hash    (ob_sel_cons_hash[g*S*HW+:S*HW]),
           .ob_sel_va           (ob_sel_va[g*S*VW+:S*VW]),

@@ -47,7 +47,6 @@ module mpf_link_bank #(
     output wire                                    ob_op_group,
     input  wire [               `MPF_OB_ENTRIES:0] ob_cand,
     input  wire [             `MPF_LINK_SLOTS-1:0] ob_sel_valid,
-    input  wire [           `MPF_LINK_SLOTS*5-1:0] ob_sel_pos,
     input  wire [`MPF_LINK_SLOTS*`MPF_STAMP_W-1:0] ob_sel_stamp,
     input  wire [ `MPF_LINK_SLOTS*`MPF_HASH_W-1:0] ob_sel_cons_hash,
     input  wire [   `MPF_LINK_SLOTS*`MPF_VA_W-1:0] ob_sel_va,
@@ -258,12 +257,10 @@ module mpf_link_bank #(
 
   reg [S-1:0] obs_valid;
   reg [S-1:0] obs_from_ob;
-  reg [S*5-1:0] obs_pos;
   reg [S*TW-1:0] obs_stamp;
   reg [S*HW-1:0] obs_hash;
   reg [S*VW-1:0] obs_va;
   reg [S-1:0] obs_apply;
-  reg [N:0] applied_ob;
   reg [4:0] cand_count;
   reg [4:0] purge_count;
 
@@ -274,34 +271,29 @@ module mpf_link_bank #(
     if (s2_self_valid) begin
       obs_valid = {ob_sel_valid[S-2:0], 1'b1};
       obs_from_ob = {{(S - 1) {1'b1}}, 1'b0};
-      obs_pos = {ob_sel_pos[(S-1)*5-1:0], 5'd0};
       obs_stamp = {ob_sel_stamp[(S-1)*TW-1:0], s2_self_stamp};
       obs_hash = {ob_sel_cons_hash[(S-1)*HW-1:0], s2_hash_reg};
       obs_va = {ob_sel_va[(S-1)*VW-1:0], s2_va_reg};
     end else begin
       obs_valid = ob_sel_valid;
       obs_from_ob = {S{1'b1}};
-      obs_pos = ob_sel_pos;
       obs_stamp = ob_sel_stamp;
       obs_hash = ob_sel_cons_hash;
       obs_va = ob_sel_va;
     end
 
-    applied_ob = {(N + 1) {1'b0}};
     for (c = 0; c < S; c = c + 1) begin
       obs_apply[c] = obs_valid[c] && s2_hit && obs_stamp[c*TW+:TW] == s2_last_stamp;
-      if (obs_apply[c] && obs_from_ob[c]) begin
-        applied_ob[obs_pos[c*5+:5]] = 1'b1;
-      end
     end
 
-    // every other visible observation of this producer is stale
+    // every other visible observation of this producer is stale; the applied
+    // ones sit in distinct candidate entries, so counting them is enough
     cand_count = 5'd0;
     for (i = 0; i <= N; i = i + 1) begin
       cand_count = cand_count + {4'd0, ob_cand[i]};
     end
-    for (i = 0; i <= N; i = i + 1) begin
-      cand_count = cand_count - {4'd0, applied_ob[i]};
+    for (c = 0; c < S; c = c + 1) begin
+      cand_count = cand_count - {4'd0, obs_apply[c] && obs_from_ob[c]};
     end
     purge_count = (s2_op && s2_hit) ? cand_count : 5'd0;
   end
@@ -365,19 +357,18 @@ module mpf_link_bank #(
   // hop chase state for this producer
   reg hop_active;
   reg hop_parked;
+  reg [`MPF_CHASE_ENTRIES-1:0] hop_match;
   always @(*) begin : p_hop_active
     integer i;
 
     hop_active = 1'b0;
     hop_parked = 1'b0;
     for (i = 0; i < `MPF_CHASE_ENTRIES; i = i + 1) begin
-      if (s_hop_valid[i] && s_hop_index[i*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W] == s2_hash_reg[IW:0]) begin
-        hop_active = 1'b1;
-        if (s_hop_parked[i]) begin
-          hop_parked = 1'b1;
-        end
-      end
+      hop_match[i] = s_hop_valid[i] &&
+          s_hop_index[i*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W] == s2_hash_reg[IW:0];
     end
+    hop_active = |hop_match;
+    hop_parked = |(hop_match & s_hop_parked);
   end
 
   // first and second stage registers

@@ -28,7 +28,6 @@ module mpf_link_ob #(
     input  wire [                             `MPF_REC_LANES-1:0] op_group,
     output wire [         `MPF_REC_LANES*(`MPF_OB_ENTRIES+1)-1:0] cand_vec,
     output wire [             `MPF_REC_LANES*`MPF_LINK_SLOTS-1:0] sel_valid,
-    output wire [           `MPF_REC_LANES*`MPF_LINK_SLOTS*5-1:0] sel_pos,
     output wire [`MPF_REC_LANES*`MPF_LINK_SLOTS*`MPF_STAMP_W-1:0] sel_stamp,
     output wire [ `MPF_REC_LANES*`MPF_LINK_SLOTS*`MPF_HASH_W-1:0] sel_cons_hash,
     output wire [   `MPF_REC_LANES*`MPF_LINK_SLOTS*`MPF_VA_W-1:0] sel_va,
@@ -82,7 +81,6 @@ module mpf_link_ob #(
   // candidates and newest-first selection
   reg [C*L-1:0] cand_c;
   reg [S*L-1:0] sel_valid_c;
-  reg [5*S*L-1:0] sel_pos_c;
   reg [TW*S*L-1:0] sel_stamp_c;
   reg [HW*S*L-1:0] sel_cons_c;
   reg [VW*S*L-1:0] sel_va_c;
@@ -102,7 +100,6 @@ module mpf_link_ob #(
 
     cand_c = {(C * L) {1'b0}};
     sel_valid_c = {(S * L) {1'b0}};
-    sel_pos_c = {(5 * S * L) {1'b0}};
     sel_stamp_c = {(TW * S * L) {1'b0}};
     sel_cons_c = {(HW * S * L) {1'b0}};
     sel_va_c = {(VW * S * L) {1'b0}};
@@ -124,7 +121,6 @@ module mpf_link_ob #(
 
       // the same-group entry is the newest
       sel_valid_c[b*S] = cand_c[b*C+N];
-      sel_pos_c[(b*S)*5+:5] = {5{cand_c[b*C+N]}} & N[4:0];
       sel_stamp_c[(b*S)*TW+:TW] = {TW{cand_c[b*C+N]}} & stg_prod_stamp[0+:TW];
       sel_cons_c[(b*S)*HW+:HW] = {HW{cand_c[b*C+N]}} & stg_cons_hash[0+:HW];
       sel_va_c[(b*S)*VW+:VW] = {VW{cand_c[b*C+N]}} & stg_va[0+:VW];
@@ -138,7 +134,6 @@ module mpf_link_ob #(
         for (k = 0; k < S; k = k + 1) begin
           at_rank[k] = cand_c[b*C+i] && rank == k[4:0];
           sel_valid_c[b*S+k] = sel_valid_c[b*S+k] | at_rank[k];
-          sel_pos_c[(b*S+k)*5+:5] = sel_pos_c[(b*S+k)*5+:5] | ({5{at_rank[k]}} & i[4:0]);
           sel_stamp_c[(b*S+k)*TW+:TW] = sel_stamp_c[(b*S+k)*TW+:TW] |
               ({TW{at_rank[k]}} & prod_stamp_reg[i]);
           sel_cons_c[(b*S+k)*HW+:HW] = sel_cons_c[(b*S+k)*HW+:HW] |
@@ -151,7 +146,6 @@ module mpf_link_ob #(
 
   assign cand_vec = cand_c;
   assign sel_valid = sel_valid_c;
-  assign sel_pos = sel_pos_c;
   assign sel_stamp = sel_stamp_c;
   assign sel_cons_hash = sel_cons_c;
   assign sel_va = sel_va_c;
