@@ -238,8 +238,10 @@ tells them apart says so:
 For young chains rule 2 is the circular order (``a`` is younger when
 ``(a.stamp - b.stamp) mod 1024`` is in 1 to 511). In hardware a table stamp
 above ``c`` is *wrapped* and older than every stamp at or below ``c``, and two
-stamps on the same side compare as unsigned numbers. A new chain of the group
-ranks above every table chain.
+stamps on the same side compare as unsigned numbers. The three rules are
+therefore one unsigned compare of the key ``{young, not wrapped, stamp,
+hash}`` (28 bits), which is how ``mpf_dep_order`` computes them. A new chain
+of the group ranks above every table chain.
 
 When a group moves bits 9:8 of the counter to a new quarter ``q``, every chain
 whose stamp bits 9:8 equal ``(q + 2) mod 4`` is marked old in that group's DT
@@ -393,13 +395,60 @@ The input side holds the PC hash, the decode, a 2-bit prefix count and a
 after the retire ports.
 
 The DT cycle path runs from the table flops through the one-hot read (31-way
-AND-OR), the pairwise order (a 10-bit subtraction, the hash compare and the
-old-flag merge), the test for present members above each item, the 19-way
-AND-OR of the result, the per-lane result multiplexer and the table write
-select. The producer and member logic works on register fields only and runs
-in parallel with the table read and the order. The observation outputs leave
-from the same results through a four-way lane multiplexer and the chain-select
-choice.
+AND-OR), the pairwise order (one 28-bit key compare), the test for present
+members above each item, the 19-way AND-OR of the result, the per-lane result
+multiplexer and the table write select. The producer and member logic works
+on register fields only and runs in parallel with the table read and the
+order. The observation outputs leave from the same results through a four-way
+lane multiplexer and the chain-select choice.
+
+Synthesis
+---------
+
+.. list-table:: ``make synth-unit UNIT=dep SYNTH_HIERARCHICAL=1``, RTL ``837e6a9``, slow corner
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Figure
+     - Value
+   * - Standard cells, macros
+     - 50,036, none
+   * - Standard cell area
+     - 6,475.8 um2
+   * - Worst setup slack
+     - +211 ps (``read_select_reg`` to ``m_rec_obs_hash``, against the
+       500 ps output delay)
+   * - Total negative slack
+     - 0 ps
+   * - Register to register
+     - +834 ps (``read_select_reg`` to ``dt_chain1_reg``)
+   * - Named path ``dep lane bypass``
+     - +834 ps, the same path
+
+The run takes 14 minutes 27 seconds in Yosys, mapping included. The report
+was produced with the checks of ``syn/sta.tcl`` applied to every leaf cell
+of the hierarchical netlist, because ``syn/sta.tcl`` as committed stops on
+the first hierarchical instance (``get_property`` on a cell that has no
+Liberty cell).
+
+Technology mapping of the flattened unit did not finish. At the previous
+version the ABC input held 140,381 AND nodes at 150 levels, and the first
+step of the flow's ABC script (``&dch``) had not ended after 13 minutes. The
+deepest logic was the table read: each of the 448 item bits was a chain of 31
+two-input multiplexers (``if (select) item = item | chain``), which ABC
+cannot rebalance. With the read written as an AND-OR of the one-hot selects
+the flattened input held 113,501 nodes at 90 levels, but its ``&dch`` still
+ran for over 20 minutes, and that flat ``make synth-unit`` run was stopped
+after 33 minutes in ABC. The table write has since become an AND-OR of the
+one-hot lane selects and each pair of the order one key compare, without a
+further flat run. The selection network alone (53,780 nodes) needs
+92 s for ``&dch`` and 112 s for each of the five ``&synch2`` passes, so the
+cost of the choice computation grows much faster than the size when the
+table read and the selection network are mapped as one. These step times
+were taken by running ``yosys-abc`` on the flow's ``input.blif`` with the
+commands of ``abc_speed.script`` one at a time, on a shared and loaded
+machine. With ``SYNTH_HIERARCHICAL=1`` the flow maps ``mpf_dep`` (61,424
+nodes) and ``mpf_dep_select`` separately, and both finish.
 
 Verification
 ------------

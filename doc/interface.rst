@@ -423,7 +423,9 @@ most one new consumer takes a slot per op. On a tag match every pending
 observation of the producer that is not applied is purged, while an
 allocation purges nothing. The beta value ``-2^47`` marks an unusable beta.
 A chain-select flip is sent on every mismatch that leaves all ``Q`` of a
-slot at 0. The hysteresis bit is set when some ``Q`` of the entry is 2 or
+slot at 0. Each bank queues up to 8 flips toward the dependence table, one
+leaving per cycle, and a flip that finds the queue full is lost and counted
+(``DROP_FLIP``). The hysteresis bit is set when some ``Q`` of the entry is 2 or
 more after the op. A slot taken over in an op does not predict in it. Probes
 toward the chain tracker, and the pending K increment, apply only on a tag
 match. Allocating an entry clears its pending K increment and its run-ahead
@@ -708,6 +710,8 @@ counter indices and offsets are in ``registers.rst``.
      - Observation of an older producer instance purged.
    * - ``DROP_LINK_QUEUE``
      - Link op queue full.
+   * - ``DROP_FLIP``
+     - Chain-select flip queue of a link bank full.
    * - ``DROP_STRIDE_QUEUE``
      - A stride training record that misses the training cache when no miss
        entry or no victim slot is free (``stride.rst`` gives the exact

@@ -386,7 +386,10 @@ Event counts
        cycle)
 
 Counts above 7 in one cycle are carried over and reported in later cycles, so
-the totals are exact.
+the totals are exact. ``OBS_RECOGNIZED``, ``DROP_QUEUE_DIRECT`` and
+``DROP_FLIP`` leave one cycle after their event and ``DROP_OB_PURGE`` two
+cycles after the op's second stage, because their increments are registered
+to keep the counting off the stage paths.
 
 Timing
 ------
