@@ -324,8 +324,7 @@ module mpf_link_bank #(
   generate
     for (gi = 0; gi < S * A; gi = gi + 1) begin : g_sub
       mpf_link_add #(
-          .WIDTH(SUM_W),
-          .BLOCK(9)
+          .WIDTH(SUM_W)
       ) u_sub (
           .a  (sub_a[gi*SUM_W+:SUM_W]),
           .b  (sub_b[gi*SUM_W+:SUM_W]),
@@ -632,8 +631,7 @@ module mpf_link_bank #(
   wire [SUM_W-1:0] ahead_sum;
 
   mpf_link_add #(
-      .WIDTH(SUM_W),
-      .BLOCK(9)
+      .WIDTH(SUM_W)
   ) u_ahead (
       .a  ({{(SUM_W - VW) {ahead_va_reg[VW-1]}}, ahead_va_reg}),
       .b  ({{(SUM_W - KS_W) {ahead_k_stride_reg[KS_W-1]}}, ahead_k_stride_reg}),

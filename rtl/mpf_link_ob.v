@@ -127,12 +127,18 @@ module mpf_link_ob #(
 
       for (i = 0; i < N; i = i + 1) begin
         younger = cand_c[b*C+:N] & older_reg[i];
-        rank = {4'd0, cand_c[b*C+N]};
+        rank = 5'd0;
         for (j = 0; j < N; j = j + 1) begin
           rank = rank + {4'd0, younger[j]};
         end
+
+        // the same-group entry moves every rank up by one; it selects late
+        // because it depends on the record registers and the generation
+        at_rank[0] = cand_c[b*C+i] && !cand_c[b*C+N] && rank == 5'd0;
+        for (k = 1; k < S; k = k + 1) begin
+          at_rank[k] = cand_c[b*C+i] && (cand_c[b*C+N] ? rank == k[4:0] - 5'd1 : rank == k[4:0]);
+        end
         for (k = 0; k < S; k = k + 1) begin
-          at_rank[k] = cand_c[b*C+i] && rank == k[4:0];
           sel_valid_c[b*S+k] = sel_valid_c[b*S+k] | at_rank[k];
           sel_stamp_c[(b*S+k)*TW+:TW] = sel_stamp_c[(b*S+k)*TW+:TW] |
               ({TW{at_rank[k]}} & prod_stamp_reg[i]);

@@ -291,8 +291,7 @@ module mpf_link_update #(
   generate
     for (gs = 0; gs < S; gs = gs + 1) begin : g_sum
       mpf_link_add #(
-          .WIDTH(SUM_W),
-          .BLOCK(9)
+          .WIDTH(SUM_W)
       ) u_sum (
           .a  (add_a[gs*SUM_W+:SUM_W]),
           .b  (add_b[gs*SUM_W+:SUM_W]),
