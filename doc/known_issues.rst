@@ -22,17 +22,17 @@ Sign-off
        the time available. No whole-design slack, cell count or area exists.
        The per-unit figures in ``synthesis.rst`` are from
        ``make synth-unit``.
-   * - ``mpf_dep``, ``mpf_link`` and ``mpf_req`` not timed as units
-     - Their ``make synth-unit`` runs did not finish technology mapping,
-       first on a loaded machine and again, run side by side on an otherwise
-       idle machine, where each was stopped after about 30 minutes in ABC.
-       The
-       link compare-and-update logic (``mpf_link_update`` alone) has +223 ps
-       and the dependence selection network (``mpf_dep_select`` alone) +399
-       ps, both before the surrounding multiplexers, clock-to-q and setup are
-       added. The second link stage (observation ranking into the 68-bit
-       subtraction) is estimated at or just over 2.5 ns and is the most
-       likely miss.
+   * - ``mpf_req`` not timed as a unit
+     - Its ``make synth-unit`` run did not finish technology mapping, first
+       on a loaded machine and again on an otherwise idle machine, where it
+       was stopped after about 30 minutes in ABC.
+   * - ``mpf_dep`` and ``mpf_link`` timed only with hierarchical synthesis
+     - With the stock flattened flow, technology mapping of either unit does
+       not finish in the time available (``dep.rst`` and ``link.rst``,
+       Synthesis). Both units were timed with ``SYNTH_HIERARCHICAL=1`` given
+       to ``make synth-unit``, which ``syn/config.mk`` does not set. On such
+       a netlist ``syn/sta.tcl`` stops at its first hierarchical instance, so
+       the figures come from the same checks applied to every leaf cell.
    * - ``mpf_stride`` timing after the eight-entry miss file
      - The install chain grew from 11 to 16 steps. It is estimated at about
        2.1 ns and has not been synthesized since (the last measured figure,

@@ -35,7 +35,7 @@ a 16-entry observation buffer (OB) until that op.
    * - ``mpf_link_count``
      - Carries event counts above 7 per cycle over to later cycles
    * - ``mpf_link_add``
-     - Carry-select adder used for every sum of 64 bits or more
+     - Parallel-prefix adder used for every sum of 64 bits or more
 
 Entry format
 ------------
@@ -395,36 +395,23 @@ Timing
 ------
 
 Sums of 64 bits or more (the 16 ``beta_i`` subtractions, the four candidate
-sums and the run-ahead address) use the carry-select adder ``mpf_link_add``
-with 9-bit blocks, because a plain 68-bit ripple sum does not fit a cycle.
+sums and the run-ahead address) use ``mpf_link_add``, one adder with the
+carry in placed on an extra low bit, which the flow maps as a parallel-prefix
+adder.
 
-``mpf_link_update`` was mapped alone with Yosys and ABC to the ASAP7 RVT
-slow-corner libraries and sized with the OpenROAD resizer, without wire load.
+The second stage runs from the OB and the bank registers to the ``beta_i``
+registers. Each OB entry's rank among the candidates of the op is a popcount
+of the younger candidates, and each of the four selected observations is an
+AND-OR over the one-hot ranks. The same-group entry, which depends on the
+record registers and the context generation, shifts the ranks by one through
+a late select after the count. Purges are counted from the applied
+observations and registered before the event counts.
 
-.. list-table:: Paths of the third stage (slow corner, no wires)
-   :header-rows: 1
-   :widths: 50 20 30
-
-   * - Path
-     - Target
-     - Reached
-   * - Compare-and-update loop, slots to updated slots
-     - 1.4 ns
-     - 1.44 ns
-   * - Slots to the hysteresis bit
-     - 1.4 ns
-     - 1.51 ns
-   * - Slots to candidate address and ``va_ok``
-     - 2.5 ns
-     - 2.22 ns
-
-The forward multiplexer in front of the loop and the write-data multiplexer
-behind it add about 0.15 ns, so the loop needs about 1.7 ns of the 2.5 ns
-cycle. The candidate sum leaves about 0.15 ns for wires. The second stage has
-not been timed as a whole. Its longest path runs from the OB through candidate
-compare, the newest-first ranking and the 16-way selection into the
-``beta_i`` subtraction, which is estimated at 2.2 to 2.5 ns and is the first
-place to look if the unit misses 400 MHz.
+The third stage holds the compare-and-update loop. The best and lowest
+``Q`` are found in parallel rather than by running maxima, and because a
+victim slot is never matched, the beta compare uses the matched observation
+alone and runs beside the slot choice. Flips find their queue place from a
+count of the lower flips, so the four slots do not wait on each other.
 
 Verification
 ------------
