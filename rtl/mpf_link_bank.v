@@ -195,7 +195,7 @@ module mpf_link_bank #(
   reg [S-1:0] s3_obs_valid_reg;
   reg [S*HW-1:0] s3_obs_hash_reg;
   reg [S*A*BW-1:0] s3_obs_beta_reg;
-  reg [S*A-1:0] s3_obs_ok_reg;
+  reg [S*A-1:0] s3_obs_fits_reg;
 
   // write-back register, the op that left the third stage last cycle
   reg wb_valid_reg;
@@ -305,7 +305,7 @@ module mpf_link_bank #(
   reg  [S*A*SUM_W-1:0] sub_b;
   wire [S*A*SUM_W-1:0] diff;
   reg  [   S*A*BW-1:0] beta_i;
-  reg  [      S*A-1:0] beta_ok;
+  reg  [      S*A-1:0] beta_fits;
   reg  [    SUM_W-1:0] high;
 
   always @(*) begin : p_sub_a
@@ -334,7 +334,7 @@ module mpf_link_bank #(
     end
   endgenerate
 
-  // a beta_i of -2^47 is kept out because that value marks an unusable beta
+  // range check of beta_i; the marker test waits for the third stage
   always @(*) begin : p_high
     integer i;
 
@@ -342,8 +342,8 @@ module mpf_link_bank #(
     for (i = 0; i < S * A; i = i + 1) begin
       high = diff[i*SUM_W+:SUM_W];
       beta_i[i*BW+:BW] = high[BW-1:0];
-      beta_ok[i] = ((high[SUM_W-1:BW-1] == {(SUM_W - BW + 1) {1'b0}}) ||
-          (high[SUM_W-1:BW-1] == {(SUM_W - BW + 1) {1'b1}})) && high[BW-1:0] != UNUSABLE;
+      beta_fits[i] = (high[SUM_W-1:BW-1] == {(SUM_W - BW + 1) {1'b0}}) ||
+          (high[SUM_W-1:BW-1] == {(SUM_W - BW + 1) {1'b1}});
     end
   end
 
@@ -429,10 +429,21 @@ module mpf_link_bank #(
     s3_obs_valid_reg      <= obs_apply;
     s3_obs_hash_reg       <= obs_hash;
     s3_obs_beta_reg       <= beta_i;
-    s3_obs_ok_reg         <= beta_ok;
+    s3_obs_fits_reg       <= beta_fits;
   end
 
   // third stage: compare and update
+
+  // a beta_i of -2^47 is kept out because that value marks an unusable beta;
+  // the test runs here, from registers, because after the sum it missed the cycle
+  reg [S*A-1:0] s3_obs_ok;
+  always @(*) begin : p_obs_ok
+    integer i;
+
+    for (i = 0; i < S * A; i = i + 1) begin
+      s3_obs_ok[i] = s3_obs_fits_reg[i] && s3_obs_beta_reg[i*BW+:BW] != UNUSABLE;
+    end
+  end
   wire [S*SLOT_W-1:0] slots_next;
   wire confident;
   wire [S-1:0] pred;
@@ -456,7 +467,7 @@ module mpf_link_bank #(
       .obs_valid    (s3_obs_valid_reg),
       .obs_cons_hash(s3_obs_hash_reg),
       .obs_beta     (s3_obs_beta_reg),
-      .obs_ok       (s3_obs_ok_reg),
+      .obs_ok       (s3_obs_ok),
       .slots_next   (slots_next),
       .confident    (confident),
       .pred         (pred),
