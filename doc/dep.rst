@@ -440,8 +440,9 @@ cannot rebalance. With the read written as an AND-OR of the one-hot selects
 the flattened input held 113,501 nodes at 90 levels, but its ``&dch`` still
 ran for over 20 minutes, and that flat ``make synth-unit`` run was stopped
 after 33 minutes in ABC. The table write has since become an AND-OR of the
-one-hot lane selects and each pair of the order one key compare, without a
-further flat run. The selection network alone (53,780 nodes) needs
+one-hot lane selects and each pair of the order one key compare. The flat
+run of that version (108,684 nodes at 92 levels) was stopped after 41
+minutes in ABC. The selection network alone (53,780 nodes) needs
 92 s for ``&dch`` and 112 s for each of the five ``&synch2`` passes, so the
 cost of the choice computation grows much faster than the size when the
 table read and the selection network are mapped as one. These step times

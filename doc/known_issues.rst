@@ -33,6 +33,12 @@ Sign-off
        to ``make synth-unit``, which ``syn/config.mk`` does not set. On such
        a netlist ``syn/sta.tcl`` stops at its first hierarchical instance, so
        the figures come from the same checks applied to every leaf cell.
+   * - Second link stage misses 400 MHz
+     - In ``make synth-unit UNIT=link SYNTH_HIERARCHICAL=1`` the path from
+       the op's hash through the OB selection and the 68-bit subtraction into
+       the range check has -81 ps, and the inputs ``ctx_gen`` and
+       ``ctx_switch`` reach it with -248 and -191 ps (``link.rst``,
+       Synthesis). Two restructurings did not close it.
    * - ``mpf_stride`` timing after the eight-entry miss file
      - The install chain grew from 11 to 16 steps. It is estimated at about
        2.1 ns and has not been synthesized since (the last measured figure,

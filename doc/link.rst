@@ -413,6 +413,69 @@ victim slot is never matched, the beta compare uses the matched observation
 alone and runs beside the slot choice. Flips find their queue place from a
 count of the lower flips, so the four slots do not wait on each other.
 
+Synthesis
+---------
+
+.. list-table:: ``make synth-unit UNIT=link SYNTH_HIERARCHICAL=1``, RTL ``61dec99``, slow corner
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Figure
+     - Value
+   * - Standard cells, macros
+     - 215,814, 60 (``fakeregfile_128x64``)
+   * - Standard cell, macro and total area
+     - 28,707.3, 16,511.3 and 45,218.6 um2
+   * - Worst setup slack
+     - -248 ps (input ``ctx_gen`` to ``s3_obs_fits_reg``, after the 500 ps
+       input delay)
+   * - Total negative slack
+     - -4,132 ps
+   * - Register to register
+     - -81 ps (``s2_hash_reg``, named ``ob_op_hash`` in the netlist, to
+       ``s3_obs_fits_reg``)
+   * - Named path ``link compare-and-update loop``
+     - +1,166 ps (``wb_entry_reg`` to ``wb_entry_reg``)
+   * - Second stage, OB registers to ``beta_i`` registers
+     - +212 ps (``prod_hash_reg`` to ``s3_obs_beta_reg``)
+   * - Third stage into the flip, allocation and candidate registers
+     - +292 ps (``s3_forward_reg`` to ``flip_count_reg``)
+
+The run takes 21 minutes 43 seconds in Yosys, mapping included. As for
+``mpf_dep``, the report applies the checks of ``syn/sta.tcl`` to every leaf
+cell of the hierarchical netlist, and the two stage rows use the same
+worst-path search between the register groups named.
+
+The second stage, estimated at or over 2.5 ns, is the one failing
+register-to-register path. It runs from the op's hash through the OB
+candidate compare, the rank count, the one-hot selection, the bank's
+observation multiplexer and the 68-bit subtraction into the range check.
+The same measurement gave +56 ps at ``837e6a9`` and +9 ps at ``df68091``.
+At ``4b26ee1``, where the same-group entry selects late and the adder became
+one parallel-prefix sum, it gave -88 ps, with about 600 ps after the sum in
+the 48-bit test for the unusable marker, which the per-module mapping had
+built as a chain. That test now runs in the third stage (``61dec99``), and
+the path still misses by 81 ps. The inputs ``ctx_gen`` (-248 ps) and
+``ctx_switch`` (-191 ps) reach the same registers through the staged
+observation's valid bit, and ``ctx_gen`` also reaches the outputs through the
+generation checks (-45 ps against the 500 ps input and output delays). These
+misses are listed in ``known_issues.rst``.
+
+Technology mapping of the flattened unit did not finish. The ABC input of
+the previous version held 414,279 AND nodes at 210 levels, with 30,238
+inputs. Its deepest logic was the second stage: the OB visibility compare,
+a rank built as 16 saturating increments in a row, a 16-deep priority
+selection, the stamp pairing and a serial purge count into the event
+counters. The third stage added serial best-``Q`` and lowest-``Q`` chains
+and a flip queue whose four slots waited on each other. With those written
+as popcounts, one-hot AND-ORs, parallel maxima and prefix counts, the input
+held 398,510 nodes at 127 levels, and that flat ``make synth-unit`` run was
+stopped after 19 minutes in ABC. Most of the remaining size is storage and
+its multiplexers (the two 32-entry op queues alone hold about 11,600 flops),
+which the flow's ABC script, with its six choice computations over the whole
+unit, does not map in reasonable time. With ``SYNTH_HIERARCHICAL=1`` each
+module is mapped on its own and the run finishes.
+
 Verification
 ------------
 
