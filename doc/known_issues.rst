@@ -22,17 +22,23 @@ Sign-off
        the time available. No whole-design slack, cell count or area exists.
        The per-unit figures in ``synthesis.rst`` are from
        ``make synth-unit``.
-   * - ``mpf_dep``, ``mpf_link`` and ``mpf_req`` not timed as units
-     - Their ``make synth-unit`` runs did not finish technology mapping,
-       first on a loaded machine and again, run side by side on an otherwise
-       idle machine, where each was stopped after about 30 minutes in ABC.
-       The
-       link compare-and-update logic (``mpf_link_update`` alone) has +223 ps
-       and the dependence selection network (``mpf_dep_select`` alone) +399
-       ps, both before the surrounding multiplexers, clock-to-q and setup are
-       added. The second link stage (observation ranking into the 68-bit
-       subtraction) is estimated at or just over 2.5 ns and is the most
-       likely miss.
+   * - ``mpf_req`` not timed as a unit
+     - Its ``make synth-unit`` run did not finish technology mapping, first
+       on a loaded machine and again on an otherwise idle machine, where it
+       was stopped after about 30 minutes in ABC.
+   * - ``mpf_dep`` and ``mpf_link`` timed only with hierarchical synthesis
+     - With the stock flattened flow, technology mapping of either unit does
+       not finish in the time available (``dep.rst`` and ``link.rst``,
+       Synthesis). Both units were timed with ``SYNTH_HIERARCHICAL=1`` given
+       to ``make synth-unit``, which ``syn/config.mk`` does not set. On such
+       a netlist ``syn/sta.tcl`` stops at its first hierarchical instance, so
+       the figures come from the same checks applied to every leaf cell.
+   * - Second link stage misses 400 MHz
+     - In ``make synth-unit UNIT=link SYNTH_HIERARCHICAL=1`` the path from
+       the op's hash through the OB selection and the 68-bit subtraction into
+       the range check has -81 ps, and the inputs ``ctx_gen`` and
+       ``ctx_switch`` reach it with -248 and -191 ps (``link.rst``,
+       Synthesis). Two restructurings did not close it.
    * - ``mpf_req`` needs hierarchical synthesis
      - ``make synth-unit UNIT=req`` with the default flattened flow does not
        finish ABC (stopped after 18 minutes of CPU time), because of the
@@ -88,10 +94,6 @@ Design
    * - Micro-TLB not tagged with the ASID
      - The micro-TLB assumes the ASID changes only with a context switch
        event, as ``interface.rst`` requires of the core.
-   * - Chain-select flips not counted when lost
-     - Each link bank queues up to 8 flips toward the dependence table. A
-       flip lost to a full queue is not counted, because no counter index
-       was assigned to it.
    * - Held chase entry
      - A chase entry that times out with its read still outstanding is not
        reused until that read is answered. If another unit broke the
@@ -114,10 +116,6 @@ Design
      - The first value read of a new context to a line the old context
        requested within the filter window is dropped as a duplicate and
        ends its chain.
-   * - Link op queue push in a clear cycle
-     - ``mpf_link_queue`` discards a push made in the cycle of a context
-       switch. Whether ``mpf_link`` ever pushes then, and so whether an op
-       could vanish without a count, has not been checked.
    * - Unit references written beside the RTL
      - The unit references of ``mpf_acc``, ``mpf_regs``, ``mpf_dep``,
        ``mpf_link``, ``mpf_stride``, ``mpf_xlat`` and ``mpf_req`` were written by the

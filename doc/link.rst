@@ -35,7 +35,7 @@ a 16-entry observation buffer (OB) until that op.
    * - ``mpf_link_count``
      - Carries event counts above 7 per cycle over to later cycles
    * - ``mpf_link_add``
-     - Carry-select adder used for every sum of 64 bits or more
+     - Parallel-prefix adder used for every sum of 64 bits or more
 
 Entry format
 ------------
@@ -327,7 +327,8 @@ Queues and buffers
      - Candidates that do not fit are dropped (``DROP_QUEUE_DIRECT``)
    * - Chain-select flip queue, per bank
      - 8
-     - The flip is lost without a count
+     - Flips that do not fit are lost and counted (``DROP_FLIP``); the lower
+       slot is queued first
 
 A bank serves one op per cycle and receives at most two. The queue depth
 covers the worst burst the block is specified for: a 256-entry reorder buffer
@@ -347,6 +348,12 @@ op in cycle 3 finishes its table write. Records of the switch cycle carry the
 new generation and proceed. Direct candidates, allocations and probes are
 also gated by ``gen == ctx_gen`` at the output. The table, its valid, pending
 and proven flags and the flip queue are kept.
+
+No op is ever pushed into a bank queue in the cycle of ``ctx_switch``. The
+producer test treats every registered record as stale in that cycle, so the
+queue's rule that a push made while it clears is discarded never loses an op.
+The bound checker asserts that no push arrives in a clear cycle
+(``a_queue_no_push_in_clear``).
 
 Reset clears every valid flag, the queues, the OB, the pending and proven
 arrays and the pipeline valids. The table RAM is not cleared, because its
@@ -374,44 +381,100 @@ Event counts
      - Entry allocations
    * - ``DROP_QUEUE_DIRECT``
      - Direct candidate dropped at a full candidate buffer
+   * - ``DROP_FLIP``
+     - Chain-select flip lost to a full flip queue (up to 4 per bank and
+       cycle)
 
 Counts above 7 in one cycle are carried over and reported in later cycles, so
-the totals are exact.
+the totals are exact. ``OBS_RECOGNIZED``, ``DROP_QUEUE_DIRECT`` and
+``DROP_FLIP`` leave one cycle after their event and ``DROP_OB_PURGE`` two
+cycles after the op's second stage, because their increments are registered
+to keep the counting off the stage paths.
 
 Timing
 ------
 
 Sums of 64 bits or more (the 16 ``beta_i`` subtractions, the four candidate
-sums and the run-ahead address) use the carry-select adder ``mpf_link_add``
-with 9-bit blocks, because a plain 68-bit ripple sum does not fit a cycle.
+sums and the run-ahead address) use ``mpf_link_add``, one adder with the
+carry in placed on an extra low bit, which the flow maps as a parallel-prefix
+adder.
 
-``mpf_link_update`` was mapped alone with Yosys and ABC to the ASAP7 RVT
-slow-corner libraries and sized with the OpenROAD resizer, without wire load.
+The second stage runs from the OB and the bank registers to the ``beta_i``
+registers. Each OB entry's rank among the candidates of the op is a popcount
+of the younger candidates, and each of the four selected observations is an
+AND-OR over the one-hot ranks. The same-group entry, which depends on the
+record registers and the context generation, shifts the ranks by one through
+a late select after the count. Purges are counted from the applied
+observations and registered before the event counts.
 
-.. list-table:: Paths of the third stage (slow corner, no wires)
+The third stage holds the compare-and-update loop. The best and lowest
+``Q`` are found in parallel rather than by running maxima, and because a
+victim slot is never matched, the beta compare uses the matched observation
+alone and runs beside the slot choice. Flips find their queue place from a
+count of the lower flips, so the four slots do not wait on each other.
+
+Synthesis
+---------
+
+.. list-table:: ``make synth-unit UNIT=link SYNTH_HIERARCHICAL=1``, RTL ``61dec99``, slow corner
    :header-rows: 1
-   :widths: 50 20 30
+   :widths: 45 55
 
-   * - Path
-     - Target
-     - Reached
-   * - Compare-and-update loop, slots to updated slots
-     - 1.4 ns
-     - 1.44 ns
-   * - Slots to the hysteresis bit
-     - 1.4 ns
-     - 1.51 ns
-   * - Slots to candidate address and ``va_ok``
-     - 2.5 ns
-     - 2.22 ns
+   * - Figure
+     - Value
+   * - Standard cells, macros
+     - 215,814, 60 (``fakeregfile_128x64``)
+   * - Standard cell, macro and total area
+     - 28,707.3, 16,511.3 and 45,218.6 um2
+   * - Worst setup slack
+     - -248 ps (input ``ctx_gen`` to ``s3_obs_fits_reg``, after the 500 ps
+       input delay)
+   * - Total negative slack
+     - -4,132 ps
+   * - Register to register
+     - -81 ps (``s2_hash_reg``, named ``ob_op_hash`` in the netlist, to
+       ``s3_obs_fits_reg``)
+   * - Named path ``link compare-and-update loop``
+     - +1,166 ps (``wb_entry_reg`` to ``wb_entry_reg``)
+   * - Second stage, OB registers to ``beta_i`` registers
+     - +212 ps (``prod_hash_reg`` to ``s3_obs_beta_reg``)
+   * - Third stage into the flip, allocation and candidate registers
+     - +292 ps (``s3_forward_reg`` to ``flip_count_reg``)
 
-The forward multiplexer in front of the loop and the write-data multiplexer
-behind it add about 0.15 ns, so the loop needs about 1.7 ns of the 2.5 ns
-cycle. The candidate sum leaves about 0.15 ns for wires. The second stage has
-not been timed as a whole. Its longest path runs from the OB through candidate
-compare, the newest-first ranking and the 16-way selection into the
-``beta_i`` subtraction, which is estimated at 2.2 to 2.5 ns and is the first
-place to look if the unit misses 400 MHz.
+The run takes 21 minutes 43 seconds in Yosys, mapping included. As for
+``mpf_dep``, the report applies the checks of ``syn/sta.tcl`` to every leaf
+cell of the hierarchical netlist, and the two stage rows use the same
+worst-path search between the register groups named.
+
+The second stage, estimated at or over 2.5 ns, is the one failing
+register-to-register path. It runs from the op's hash through the OB
+candidate compare, the rank count, the one-hot selection, the bank's
+observation multiplexer and the 68-bit subtraction into the range check.
+The same measurement gave +56 ps at ``837e6a9`` and +9 ps at ``df68091``.
+At ``4b26ee1``, where the same-group entry selects late and the adder became
+one parallel-prefix sum, it gave -88 ps, with about 600 ps after the sum in
+the 48-bit test for the unusable marker, which the per-module mapping had
+built as a chain. That test now runs in the third stage (``61dec99``), and
+the path still misses by 81 ps. The inputs ``ctx_gen`` (-248 ps) and
+``ctx_switch`` (-191 ps) reach the same registers through the staged
+observation's valid bit, and ``ctx_gen`` also reaches the outputs through the
+generation checks (-45 ps against the 500 ps input and output delays). These
+misses are listed in ``known_issues.rst``.
+
+Technology mapping of the flattened unit did not finish. The ABC input of
+the previous version held 414,279 AND nodes at 210 levels, with 30,238
+inputs. Its deepest logic was the second stage: the OB visibility compare,
+a rank built as 16 saturating increments in a row, a 16-deep priority
+selection, the stamp pairing and a serial purge count into the event
+counters. The third stage added serial best-``Q`` and lowest-``Q`` chains
+and a flip queue whose four slots waited on each other. With those written
+as popcounts, one-hot AND-ORs, parallel maxima and prefix counts, the input
+held 398,510 nodes at 127 levels, and that flat ``make synth-unit`` run was
+stopped after 19 minutes in ABC. Most of the remaining size is storage and
+its multiplexers (the two 32-entry op queues alone hold about 11,600 flops),
+which the flow's ABC script, with its six choice computations over the whole
+unit, does not map in reasonable time. With ``SYNTH_HIERARCHICAL=1`` each
+module is mapped on its own and the run finishes.
 
 Verification
 ------------
@@ -423,7 +486,9 @@ event counts with a reference model written from this document
 (``link_ref.h``), which handles records one at a time in program order. The
 checker ``rtl/sva/mpf_link_checker.sv`` is bound in and asserts queue bounds,
 one op per bank and cycle, forwarding source, the marker rule, generation of
-outgoing candidates and allocations, and the OB age order.
+outgoing candidates and allocations, the OB age order, and that no op is
+pushed in a clear cycle. Every case also requires the ``DROP_FLIP`` total to
+equal the reference flips that did not leave the bank.
 
 Run it with ``make -C dv/unit/link``. It prints one line per case and ends
 with ``N passed, N failed``.
@@ -457,6 +522,11 @@ with ``N passed, N failed``.
      - First conflict clears the bit, the second allocates
    * - flip
      - First flip after three mismatches, with the consumer's index
+   * - flip_overflow
+     - Two producers of one bank with four mismatching consumers each give
+       four flips per op, more than one per cycle. The flips that leave are
+       the reference flips in order less exactly the counted ``DROP_FLIP``
+       losses, and at least one is lost
    * - runahead
      - Distances for ``K`` = 1, 2, 3 after LATE and DUP events; direct
        candidates stop while proven
@@ -477,4 +547,4 @@ with ``N passed, N failed``.
 
 The reference does not model cycles, so apart from ``ob_expire`` the cases
 keep the OB below 16 live observations and, except where stated, the bank
-queues short. All 13 cases pass on this version, with the checker bound.
+queues short. All 14 cases pass on this version, with the checker bound.

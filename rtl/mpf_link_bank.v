@@ -47,7 +47,6 @@ module mpf_link_bank #(
     output wire                                    ob_op_group,
     input  wire [               `MPF_OB_ENTRIES:0] ob_cand,
     input  wire [             `MPF_LINK_SLOTS-1:0] ob_sel_valid,
-    input  wire [           `MPF_LINK_SLOTS*5-1:0] ob_sel_pos,
     input  wire [`MPF_LINK_SLOTS*`MPF_STAMP_W-1:0] ob_sel_stamp,
     input  wire [ `MPF_LINK_SLOTS*`MPF_HASH_W-1:0] ob_sel_cons_hash,
     input  wire [   `MPF_LINK_SLOTS*`MPF_VA_W-1:0] ob_sel_va,
@@ -98,7 +97,8 @@ module mpf_link_bank #(
     output wire [4:0] cnt_purge,
     output wire [2:0] cnt_recognized,
     output wire       cnt_allocated,
-    output wire [2:0] cnt_direct_drop
+    output wire [2:0] cnt_direct_drop,
+    output wire [2:0] cnt_flip_drop
 );
 
   localparam integer S = `MPF_LINK_SLOTS;
@@ -190,10 +190,11 @@ module mpf_link_bank #(
   reg s3_valid_in_reg;
   reg [KW-1:0] s3_k_reg;
   reg s3_hop_active_reg;
+  reg [4:0] s3_purge_reg;
   reg [S-1:0] s3_obs_valid_reg;
   reg [S*HW-1:0] s3_obs_hash_reg;
   reg [S*A*BW-1:0] s3_obs_beta_reg;
-  reg [S*A-1:0] s3_obs_ok_reg;
+  reg [S*A-1:0] s3_obs_fits_reg;
 
   // write-back register, the op that left the third stage last cycle
   reg wb_valid_reg;
@@ -255,12 +256,10 @@ module mpf_link_bank #(
 
   reg [S-1:0] obs_valid;
   reg [S-1:0] obs_from_ob;
-  reg [S*5-1:0] obs_pos;
   reg [S*TW-1:0] obs_stamp;
   reg [S*HW-1:0] obs_hash;
   reg [S*VW-1:0] obs_va;
   reg [S-1:0] obs_apply;
-  reg [N:0] applied_ob;
   reg [4:0] cand_count;
   reg [4:0] purge_count;
 
@@ -271,34 +270,29 @@ module mpf_link_bank #(
     if (s2_self_valid) begin
       obs_valid = {ob_sel_valid[S-2:0], 1'b1};
       obs_from_ob = {{(S - 1) {1'b1}}, 1'b0};
-      obs_pos = {ob_sel_pos[(S-1)*5-1:0], 5'd0};
       obs_stamp = {ob_sel_stamp[(S-1)*TW-1:0], s2_self_stamp};
       obs_hash = {ob_sel_cons_hash[(S-1)*HW-1:0], s2_hash_reg};
       obs_va = {ob_sel_va[(S-1)*VW-1:0], s2_va_reg};
     end else begin
       obs_valid = ob_sel_valid;
       obs_from_ob = {S{1'b1}};
-      obs_pos = ob_sel_pos;
       obs_stamp = ob_sel_stamp;
       obs_hash = ob_sel_cons_hash;
       obs_va = ob_sel_va;
     end
 
-    applied_ob = {(N + 1) {1'b0}};
     for (c = 0; c < S; c = c + 1) begin
       obs_apply[c] = obs_valid[c] && s2_hit && obs_stamp[c*TW+:TW] == s2_last_stamp;
-      if (obs_apply[c] && obs_from_ob[c]) begin
-        applied_ob[obs_pos[c*5+:5]] = 1'b1;
-      end
     end
 
-    // every other visible observation of this producer is stale
+    // every other visible observation of this producer is stale; the applied
+    // ones sit in distinct candidate entries, so counting them is enough
     cand_count = 5'd0;
     for (i = 0; i <= N; i = i + 1) begin
       cand_count = cand_count + {4'd0, ob_cand[i]};
     end
-    for (i = 0; i <= N; i = i + 1) begin
-      cand_count = cand_count - {4'd0, applied_ob[i]};
+    for (c = 0; c < S; c = c + 1) begin
+      cand_count = cand_count - {4'd0, obs_apply[c] && obs_from_ob[c]};
     end
     purge_count = (s2_op && s2_hit) ? cand_count : 5'd0;
   end
@@ -310,7 +304,7 @@ module mpf_link_bank #(
   reg  [S*A*SUM_W-1:0] sub_b;
   wire [S*A*SUM_W-1:0] diff;
   reg  [   S*A*BW-1:0] beta_i;
-  reg  [      S*A-1:0] beta_ok;
+  reg  [      S*A-1:0] beta_fits;
   reg  [    SUM_W-1:0] high;
 
   always @(*) begin : p_sub_a
@@ -329,8 +323,7 @@ module mpf_link_bank #(
   generate
     for (gi = 0; gi < S * A; gi = gi + 1) begin : g_sub
       mpf_link_add #(
-          .WIDTH(SUM_W),
-          .BLOCK(9)
+          .WIDTH(SUM_W)
       ) u_sub (
           .a  (sub_a[gi*SUM_W+:SUM_W]),
           .b  (sub_b[gi*SUM_W+:SUM_W]),
@@ -340,7 +333,7 @@ module mpf_link_bank #(
     end
   endgenerate
 
-  // a beta_i of -2^47 is kept out because that value marks an unusable beta
+  // range check of beta_i; the marker test waits for the third stage
   always @(*) begin : p_high
     integer i;
 
@@ -348,8 +341,8 @@ module mpf_link_bank #(
     for (i = 0; i < S * A; i = i + 1) begin
       high = diff[i*SUM_W+:SUM_W];
       beta_i[i*BW+:BW] = high[BW-1:0];
-      beta_ok[i] = ((high[SUM_W-1:BW-1] == {(SUM_W - BW + 1) {1'b0}}) ||
-          (high[SUM_W-1:BW-1] == {(SUM_W - BW + 1) {1'b1}})) && high[BW-1:0] != UNUSABLE;
+      beta_fits[i] = (high[SUM_W-1:BW-1] == {(SUM_W - BW + 1) {1'b0}}) ||
+          (high[SUM_W-1:BW-1] == {(SUM_W - BW + 1) {1'b1}});
     end
   end
 
@@ -361,15 +354,15 @@ module mpf_link_bank #(
 
   // hop chase state for this producer
   reg hop_active;
+  reg [`MPF_CHASE_ENTRIES-1:0] hop_match;
   always @(*) begin : p_hop_active
     integer i;
 
-    hop_active = 1'b0;
     for (i = 0; i < `MPF_CHASE_ENTRIES; i = i + 1) begin
-      if (s_hop_valid[i] && s_hop_index[i*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W] == s2_hash_reg[IW:0]) begin
-        hop_active = 1'b1;
-      end
+      hop_match[i] = s_hop_valid[i] &&
+          s_hop_index[i*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W] == s2_hash_reg[IW:0];
     end
+    hop_active = |hop_match;
   end
 
   // first and second stage registers
@@ -400,9 +393,11 @@ module mpf_link_bank #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s3_op_reg <= 1'b0;
+      s3_op_reg    <= 1'b0;
+      s3_purge_reg <= 5'd0;
     end else begin
-      s3_op_reg <= s2_op;
+      s3_op_reg    <= s2_op;
+      s3_purge_reg <= purge_count;
     end
   end
 
@@ -428,10 +423,21 @@ module mpf_link_bank #(
     s3_obs_valid_reg      <= obs_apply;
     s3_obs_hash_reg       <= obs_hash;
     s3_obs_beta_reg       <= beta_i;
-    s3_obs_ok_reg         <= beta_ok;
+    s3_obs_fits_reg       <= beta_fits;
   end
 
   // third stage: compare and update
+
+  // a beta_i of -2^47 is kept out because that value marks an unusable beta;
+  // the test runs here, from registers, because after the sum it missed the cycle
+  reg [S*A-1:0] s3_obs_ok;
+  always @(*) begin : p_obs_ok
+    integer i;
+
+    for (i = 0; i < S * A; i = i + 1) begin
+      s3_obs_ok[i] = s3_obs_fits_reg[i] && s3_obs_beta_reg[i*BW+:BW] != UNUSABLE;
+    end
+  end
   wire [S*SLOT_W-1:0] slots_next;
   wire confident;
   wire [S-1:0] pred;
@@ -455,7 +461,7 @@ module mpf_link_bank #(
       .obs_valid    (s3_obs_valid_reg),
       .obs_cons_hash(s3_obs_hash_reg),
       .obs_beta     (s3_obs_beta_reg),
-      .obs_ok       (s3_obs_ok_reg),
+      .obs_ok       (s3_obs_ok),
       .slots_next   (slots_next),
       .confident    (confident),
       .pred         (pred),
@@ -631,8 +637,7 @@ module mpf_link_bank #(
   wire [SUM_W-1:0] ahead_sum;
 
   mpf_link_add #(
-      .WIDTH(SUM_W),
-      .BLOCK(9)
+      .WIDTH(SUM_W)
   ) u_ahead (
       .a  ({{(SUM_W - VW) {ahead_va_reg[VW-1]}}, ahead_va_reg}),
       .b  ({{(SUM_W - KS_W) {ahead_k_stride_reg[KS_W-1]}}, ahead_k_stride_reg}),
@@ -726,21 +731,33 @@ module mpf_link_bank #(
   reg [2:0] flip_tail_reg;
   reg [3:0] flip_count_reg;
   reg [2:0] flip_pushes;
+  reg [2:0] flip_lost;
   reg [S-1:0] flip_write;
   reg [3*S-1:0] flip_write_ptr;
   wire flip_pop = (flip_count_reg != 4'd0);
 
-  // flips beyond the free space are lost
+  // flips beyond the free space are lost; each slot's place comes from a
+  // count of the lower flips, so the slots do not wait on each other
+  reg [3:0] flip_room;
+  reg [2:0] flips_below;
+
   always @(*) begin : p_flip_pushes
     integer i;
+    integer j;
 
+    flip_room   = FLIP_DEPTH[3:0] - flip_count_reg;
     flip_pushes = 3'd0;
+    flip_lost   = 3'd0;
+    flips_below = 3'd0;
     for (i = 0; i < S; i = i + 1) begin
-      flip_write[i] = flip[i] && (({1'b0, flip_pushes} + flip_count_reg) < FLIP_DEPTH[3:0]);
-      flip_write_ptr[i*3+:3] = flip_tail_reg + flip_pushes;
-      if (flip_write[i]) begin
-        flip_pushes = flip_pushes + 3'd1;
+      flips_below = 3'd0;
+      for (j = 0; j < i; j = j + 1) begin
+        flips_below = flips_below + {2'b00, flip[j]};
       end
+      flip_write[i] = flip[i] && ({1'b0, flips_below} < flip_room);
+      flip_write_ptr[i*3+:3] = flip_tail_reg + flips_below;
+      flip_pushes = flip_pushes + {2'b00, flip_write[i]};
+      flip_lost = flip_lost + {2'b00, flip[i] && !flip_write[i]};
     end
   end
 
@@ -770,8 +787,10 @@ module mpf_link_bank #(
   assign m_flip_index = flip_fifo_reg[flip_head_reg];
 
   // event counts
-  assign cnt_purge = purge_count + {2'b00, (s3_op_reg && s3_hit_reg) ? unplaced : 3'd0};
+  // purges of the op ahead are counted a cycle late to keep the count off the selection path
+  assign cnt_purge = s3_purge_reg + {2'b00, (s3_op_reg && s3_hit_reg) ? unplaced : 3'd0};
   assign cnt_recognized = recognized;
   assign cnt_allocated = s3_alloc;
+  assign cnt_flip_drop = flip_lost;
 
 endmodule
