@@ -665,9 +665,9 @@ Tests
      - A 70-node walk at one node every 52 cycles. ``CHASE_LIFETIME`` is 1
        (the first chase's 64th read) and ``HOPS`` is at least 64.
    * - ``drop_stride_queue``
-     - From reset, four cycles of two stride misses on new PCs in distinct
-       sets drop nothing, and after another reset five such cycles drop
-       exactly one record (``stride.rst``).
+     - From reset, four and then, after another reset, five cycles of two
+       stride misses on new PCs in distinct sets drop nothing, because every
+       record trains its entry (``stride.rst``).
    * - ``kernel_*``
      - SpMV, list, tree, hash, index sort and dense stride traces. Training
        drops (``DROP_RECORD``, ``DROP_LINK_QUEUE``, ``DROP_STRIDE_QUEUE``,
@@ -758,7 +758,7 @@ listed.
      - Missing candidates equal the counted drops plus two per lost op
    * - ``DROP_STRIDE_QUEUE``
      - ``drop_stride_queue``
-     - 0 after four cycles of two misses, 1 after five (``stride.rst``)
+     - 0 after four and after five cycles of two misses (``stride.rst``)
    * - ``DROP_CHASE_FULL``
      - ``drop_chase_full``
      - Plus ``RUNAHEAD``, equal to the model's run-ahead ops

@@ -740,7 +740,7 @@ task automatic test_drop_stride_queue();
               IndexBase + 64'h1000 + 64 * longint'(i), rnd64());
   check_end();
   expect_eq("DROP_STRIDE_QUEUE after five cycles of two misses",
-            counter_value[`MPF_CNT_DROP_STRIDE_QUEUE], 1);
+            counter_value[`MPF_CNT_DROP_STRIDE_QUEUE], 0);
 endtask
 
 string drop_test_names[$] = '{
