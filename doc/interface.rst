@@ -747,8 +747,9 @@ then:
 * drops items of the old generation still in pipelines where they are
   checked (``DROP_STALE``). A value read of the old generation gets no
   notice, since its chase entry is cleared by the same switch,
-* withdraws any request waiting in the output queue (``DROP_WITHDRAW``). This
-  is the one case where ``m_l2_req_valid`` falls without a transfer. A value
+* withdraws any request waiting in the output queue (``DROP_WITHDRAW``), so
+  ``m_l2_req_valid`` falls without a transfer, as it also does at a TLB flush
+  and when translation is turned off (`Filter and output queue`_). A value
   read withdrawn this way frees its read-table entry at once,
 * marks value reads already accepted by the L2 (including one accepted in the
   cycle of the event) and walks in flight as stale, so their answers are
@@ -848,11 +849,18 @@ counter indices and offsets are in ``registers.rst``.
    * - ``DROP_TLB_STALE``
      - Translated under an older TLB generation.
    * - ``DROP_WITHDRAW``
-     - Request withdrawn from the output queue by a context switch.
+     - Request withdrawn from the output queue by a context switch or by
+       translation turned off.
    * - ``DROP_ORT_FULL``
      - No free read-table entry.
    * - ``DROP_CHASE_EVT``
      - A chase-to-link event (late, duplicate, word) lost for lack of a cycle.
+   * - ``DROP_VBUF_FULL``
+     - Waiting chase read answered with a notice because every value-buffer
+       line is held.
+   * - ``CHASE_OFFWALK``, ``CHASE_CYCLE``, ``CHASE_LIFETIME``
+     - Hop chase ended off its producer's walk, on a repeated node, or at the
+       read or lifetime limit of its entry (`Run-ahead and hop chases`_).
 
 Numbers
 -------

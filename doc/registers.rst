@@ -430,7 +430,8 @@ a feedback event in cycle ``t`` is seen from cycle ``t + 3``. Reset and
      - ``0x164``
      - ``DROP_WITHDRAW``
      - mpf_req
-     - Each request withdrawn from the output queue.
+     - Each request withdrawn from the output queue by a context switch or by
+       translation turned off.
    * - 26
      - ``0x168``
      - ``DROP_ORT_FULL``
