@@ -426,10 +426,8 @@ Synthesis
      - +834 ps, the same path
 
 The run takes 14 minutes 27 seconds in Yosys, mapping included. The report
-was produced with the checks of ``syn/sta.tcl`` applied to every leaf cell
-of the hierarchical netlist, because ``syn/sta.tcl`` as committed stops on
-the first hierarchical instance (``get_property`` on a cell that has no
-Liberty cell).
+applies the checks of ``syn/sta.tcl`` to every leaf cell of the hierarchical
+netlist, as that script now does itself.
 
 Technology mapping of the flattened unit did not finish. At the previous
 version the ABC input held 140,381 AND nodes at 150 levels, and the first

@@ -441,10 +441,10 @@ Synthesis
    * - Third stage into the flip, allocation and candidate registers
      - +292 ps (``s3_forward_reg`` to ``flip_count_reg``)
 
-The run takes 21 minutes 43 seconds in Yosys, mapping included. As for
-``mpf_dep``, the report applies the checks of ``syn/sta.tcl`` to every leaf
-cell of the hierarchical netlist, and the two stage rows use the same
-worst-path search between the register groups named.
+The run takes 21 minutes 43 seconds in Yosys, mapping included. The
+report applies the checks of ``syn/sta.tcl`` to every leaf cell of the
+hierarchical netlist, and the two stage rows use the same worst-path search
+between the register groups named.
 
 The second stage, estimated at or over 2.5 ns, is the one failing
 register-to-register path. It runs from the op's hash through the OB

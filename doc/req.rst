@@ -294,10 +294,8 @@ Figures from ``make synth-unit UNIT=req`` at the slow corner before placement,
 on the RTL of commit ``85a02fc`` (the unit has not changed since). The run was
 made with ``SYNTH_HIERARCHICAL=1`` on the command line, which keeps
 ``mpf_req_filter`` as its own module. The default flattened run does not
-finish (see `Mapping time`_). ``syn/sta.tcl`` stops on a hierarchical
-netlist (it reads the filter instance as a library cell), so the netlist was
-timed with the same libraries, SDC and ``set_false_path -from rst_n`` in a
-script that skips hierarchical instances.
+finish (see `Mapping time`_). The netlist was timed
+with the checks of ``syn/sta.tcl``, which skip hierarchical instances.
 
 .. list-table::
    :header-rows: 1

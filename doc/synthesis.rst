@@ -21,27 +21,36 @@ Flow
        the slow corner with ``syn/sta.tcl``. The report is also written to
        ``build/syn/mpf_top_timing.txt``.
    * - ``make synth-unit UNIT=<unit>``
-     - The same with one unit module as the top (``dep``, ``stride``,
-       ``link``, ``chase``, ``xlat``, ``req``, ``acc`` or ``regs``). The
-       report goes to ``build/syn/mpf_<unit>_timing.txt``.
+     - The same with one module as the top (``dep``, ``stride``, ``link``,
+       ``chase``, ``xlat``, ``req``, ``acc``, ``regs`` or any submodule name
+       without ``mpf_``). The report goes to
+       ``build/syn/mpf_<unit>_timing.txt``.
    * - ``make pnr``
      - Runs the flow through route and its final report for each unit in
        turn (see `Layout`_). ``PNR_UNITS`` selects a subset.
 
 Synthesis reads every ``rtl/mpf_*.v`` with the slang front end and
-``MPF_ASAP7`` defined, so a unit's new files are found before they are
-added to ``rtl/mpf_syn.f``. The flow setting ``SYNTH_ARGS = -noabc`` leaves
-technology mapping to the flow's own ABC pass, and ``ADDER_MAP_FILE`` is
-empty so that ABC maps adders instead of the platform's full-adder chains. The
-design is flattened.
+``MPF_ASAP7`` defined. ``SYNTH_ARGS = -noabc`` leaves technology mapping to
+the flow's own ABC pass, and ``ADDER_MAP_FILE`` is empty so that ABC maps
+adders instead of the platform's full-adder chains.
+
+``SYNTH_HIERARCHICAL = 1`` keeps the module hierarchy through mapping, so ABC
+maps one module at a time. Flattened, the block is a single network of about
+600,000 cells, and the choice computation (``&dch``, also inside
+``&synch2``) of the flow's speed script did not finish on it, nor on
+``mpf_dep``, ``mpf_link`` or ``mpf_req`` alone (`Mapping time`_). Timing is
+not affected by the choice, because the flow places and times the flattened
+netlist either way.
 
 The timing report gives the worst setup slack and the total negative slack,
-the worst register-to-register slack (flops and macro pins), the count of standard
-cells and of macros with their area from the Liberty files, the 20 worst
-endpoints grouped by unit, and the named paths of ``syn/paths.tcl``. The
-unit is read from the instance path (``u_dep``, ``u_stride``, ``u_link``,
-``u_chase``, ``u_xlat``, ``u_req``, ``u_acc``, ``u_regs``). In a unit run the
-groups are the unit's submodule instances.
+the worst register-to-register slack (flops and macro pins), the count of
+standard cells and of macros with their area from the Liberty files, the 20
+worst endpoints grouped by unit, and the named paths of ``syn/paths.tcl``.
+It reads flat and hierarchical netlists alike and counts leaf cells only.
+The unit is read from the instance path (``u_dep``, ``u_stride``, ``u_link``,
+``u_chase``, ``u_xlat``, ``u_req``, ``u_acc``, ``u_regs``). A named path whose
+unit is in the netlist but whose registers are not found is reported as not
+found, and the target fails.
 
 Constraints
 -----------
@@ -80,7 +89,7 @@ Before placement ``rst_n`` is not timed (``set_false_path -from rst_n`` in
 ``syn/sta.tcl``, not in the SDC). The reset is synchronous and reaches
 nearly every flop, and synthesis leaves that net unbuffered, so its slew
 before placement means nothing. It is timed in layout once ``repair_design``
-has built its buffer tree. Synthesis itself sees only the clock period.
+has built its buffer tree.
 
 In a unit run the same SDC applies to the unit's ports. Those ports face other
 units, not the core, so the unit figures are a guide and only the
@@ -92,14 +101,14 @@ Memories and macros
 RAMs are instantiated through ``mpf_ram_1r1w``. With ``MPF_ASAP7`` defined,
 an array of more than 4,096 bits is built from fakeregfile 1R1W macros by
 ``mpf_ram_1r1w_asap7``: 32x46 tiles for up to 32 words, 64x64 tiles for up to
-64 words, and rows of 128x64 tiles above that. Smaller arrays stay in
-flops. The macros are black boxes in synthesis (the flow takes them from
+64 words, and rows of 128x64 tiles above that. Smaller arrays stay in flops.
+The macros are black boxes in synthesis (the flow takes them from
 ``ADDITIONAL_LIBS``), and the models in ``rtl/asap7`` are for simulation
-only.
+only. Every macro's write mask is tied so that whole words are written.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 18 20 20 16
+   :widths: 30 18 20 16 16
 
    * - Array
      - Words x bits
@@ -111,45 +120,74 @@ only.
      - ``fakeregfile_128x64``
      - 2 rows x 15
      - 60
-   * - Stride table (``mpf_stride_fill``, ``u_ram``)
-     - 64 x 336
-     - ``fakeregfile_64x64``
-     - 1 row x 6
-     - 6
+   * - Chase payload, one per allocation lane (``mpf_chase``,
+       ``u_payload``)
+     - 32 x 208
+     - ``fakeregfile_32x46``
+     - 1 row x 5
+     - 10
 
-The six stride macros were counted in the ``mpf_stride`` netlist. The link
-count follows from the wrapper's tiling, because no ``mpf_link`` netlist was
-finished. Every other array stays below 4,096 bits and is built from flops.
-The flow refuses an inferred memory of more than 4,096 bits
-(``SYNTH_MEMORY_MAX_BITS``), and `Open items`_ lists the arrays that exceed
-it.
+The stride table is held in flops (64 sets of 4 ways with two read and two
+write ports, ``stride.rst``), because a 1R1W RAM cannot give every record
+its verdict and its update at two records per cycle. No other array is
+inferred as a memory of more than 4,096 bits.
 
-Layout
-------
+Mapping time
+------------
 
-``make pnr`` lays out the block unit by unit, because the whole design is well
-past 40,000 cells (``mpf_chase`` alone has 107,624). Each of the eight units is run with ``DESIGN_NAME`` set to
-the unit module and the same ``syn/config.mk`` and ``syn/constraints.sdc``,
-through route and the flow's final report, which times both corners (WC and
-BC) with extracted parasitics. Its results go to ``build/syn/pnr/``. The
-floorplan uses 40% core utilization, a placement density of 0.55 and a 2 um
-halo around each macro.
+The flattened runs of ``mpf_dep``, ``mpf_link`` and ``mpf_req`` were stopped
+in ABC after 41, 19 and 18 minutes of CPU time after the restructuring below.
+Before it, three runs side by side on a loaded machine were stopped after 70
+minutes in ABC (about 26 minutes of CPU time each). Each unit's ABC input was
+mapped step by step with ``yosys-abc`` and the flow's script. Every step
+finished within seconds except ``&dch``, whose SAT calls on large cones did
+not finish.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Unit
+     - Structure behind the long cones
+     - Change in the RTL
+   * - ``mpf_dep``
+     - The table read was 448 chains of 31 two-input multiplexers, 140,381
+       AND nodes at 150 levels.
+     - And-or table reads and selects, a one-key stamp order (108,684 nodes
+       at 92 levels).
+   * - ``mpf_link``
+     - Serial rank counts, 16-deep priority selects, serial best-``Q`` and
+       lowest-``Q`` chains and a serial flip queue, 414,279 nodes at 210
+       levels.
+     - Popcount ranks, parallel best and lowest ``Q``, and-or selects
+       (398,510 nodes at 127 levels, most of them the 11,600 flops of the
+       two op queues).
+   * - ``mpf_req``
+     - The filter and read-table line compares fed 32-step priority chains,
+       per-waiter writes at a variable index, a variable part-select of the
+       2,048-bit value buffer and the payload flop enables, in one cycle.
+     - Waiter table updated one cycle after lookups and answers, one-hot
+       picks with OR encoders, payload written ahead of the filter verdict.
+       The filter hit must still decide the queue push in its own cycle to
+       keep the direct path at 6 cycles, which is why the unit needs the
+       hierarchical mapping.
 
 Results
 -------
 
-Each figure below was measured by ``make synth-unit UNIT=<unit>`` at the slow
-corner on the netlist before placement, with no wire parasitics. The RTL
-column gives the commit of the unit that was synthesized. Slacks are setup
-slacks in picoseconds, and the register column is the worst path that
-starts and ends at a flop or macro pin, which does not depend on the port
-budgets.
+Unit figures were measured by ``make synth-unit UNIT=<unit>``, the whole
+design by ``make synth``, at the slow corner on the netlist before
+placement, with no wire parasitics. The RTL column gives the commit that
+was synthesized. Slacks are setup slacks in picoseconds, and the register
+column is the worst path that starts and ends at a flop or macro pin, which
+does not depend on the port budgets. Runs marked H used
+``SYNTH_HIERARCHICAL=1``, now the setting of ``syn/config.mk``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 11 9 12 12 8 12 12
+   :widths: 14 8 8 12 11 8 12 12
 
-   * - Unit
+   * - Design
      - Worst slack
      - TNS
      - Register to register
@@ -157,156 +195,135 @@ budgets.
      - Macros
      - Area (um2)
      - RTL
-   * - ``mpf_dep``
-     - Not finished
-     -
-     -
-     -
-     -
-     -
-     - ``4441b3f``
+   * - ``mpf_dep`` (H)
+     - +211
+     - 0
+     - +834
+     - 50,036
+     - 0
+     - 6,475.8
+     - ``837e6a9``
    * - ``mpf_stride``
-     - 364
+     - +483
      - 0
-     - 770
-     - 61,144
-     - 6
-     - 9,066.0
-     - ``be9c2ba``
-   * - ``mpf_link``
-     - Not finished
-     -
-     -
-     -
-     -
-     -
-     - ``c061314``
+     - +748
+     - 261,142
+     - 0
+     - 30,217.8
+     - ``690b255``
+   * - ``mpf_link`` (H)
+     - -248
+     - -4,132
+     - -81
+     - 215,814
+     - 60
+     - 45,218.6
+     - ``61dec99``
    * - ``mpf_chase``
-     - 530
+     - +442
      - 0
-     - 947
-     - 107,624
-     - 0
-     - 13,937.4
-     - ``2f49e6f``
+     - +856
+     - 100,206
+     - 10
+     - 13,894.3
+     - ``4f7a33e``
    * - ``mpf_xlat``
-     - 542
+     - +545
      - 0
-     - 1115
-     - 19,821
+     - +1,143
+     - 19,206
      - 0
-     - 2,798.9
-     - ``74cdae5``
-   * - ``mpf_req``
-     - Not finished
-     -
-     -
-     -
-     -
-     -
-     - ``ed2bda6``
+     - 2,723.8
+     - ``70806ef``
+   * - ``mpf_req`` (H)
+     - +825
+     - 0
+     - +1,424
+     - 46,922
+     - 0
+     - 6,862.7
+     - ``85a02fc``
    * - ``mpf_acc``
-     - 933
+     - +933
      - 0
-     - 1617
+     - +1,617
      - 26,360
      - 0
      - 3,459.4
      - ``b5d23c2``
    * - ``mpf_regs``
-     - 1394
+     - +1,394
      - 0
-     - 1793
+     - +1,793
      - 12,586
      - 0
      - 1,840.1
      - ``b5d23c2``
+   * - ``mpf_top`` (H)
+     - -1,383
+     - -188,219
+     - -1,383
+     - 616,123
+     - 66
+     - 98,031.8
+     - ``7bcdd1b``
 
-The area of ``mpf_stride`` contains 1,375.9 um2 of macros. ``mpf_chase`` was
-synthesized with ``SYNTH_MEMORY_MAX_BITS=8192`` given on the command line,
-because of the array described in `Open items`_. None of the measured units
-has a failing setup path. In each of them the worst path starts at an input
-port, so it is set by the 500 ps port budgets, and the register-to-register
-slack is the figure that the unit's own logic sets.
+The ``mpf_regs`` figures are for 40 counters, before counters 40 to 44 were
+added. The ``mpf_top`` run is of the design before the stride, chase, link,
+dependence and request changes of the unit rows above, and it has 17,887.2
+um2 of macros (60 link tiles and 6 stride tiles of that version). Its
+failing paths are all in ``mpf_link`` and across to ``mpf_regs``: the
+observation purge count (-1,092 ps into ``u_cnt_purge``), the second link
+stage (-496 ps into ``s3_obs_ok_reg``), and the link's counter increments
+added into the ``mpf_regs`` counters in the same cycle (-1,383 ps). The
+link's event counts are registered before they leave the unit at
+``837e6a9``, and the purge count is made from the applied observations at
+``df68091``, which the ``mpf_link`` row above includes.
 
 Named paths
 ~~~~~~~~~~~
 
-``syn/paths.tcl`` names two loops that the unit documents single out, and
-every timing report gives their worst slack when the unit is in the
-netlist.
+``syn/paths.tcl`` names two loops that the unit documents single out.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 26 34 20 20
 
    * - Path
      - Start and end
+     - Unit run
+     - ``mpf_top`` run (``7bcdd1b``)
    * - Link compare-and-update loop
      - From the bank's write-back register (``wb_entry_reg``) through the
        forward multiplexer, slot match, slot choice, beta compare and ``Q``
        update, back into ``wb_entry_reg``
+     - +1,166 (``61dec99``)
+     - +980
    * - Dep lane bypass
      - From the dependence table (``dt_chain0_reg``, ``dt_chain1_reg``) and
        the lane fields of the input register, through the producer search
        across lanes and the selection network, into the table
+     - +834 (``837e6a9``)
+     - +780
 
-Neither loop has a measured slack yet, because the ``mpf_link`` and
-``mpf_dep`` runs had not finished. The combinational part of the link loop
-was measured alone with ``make synth-unit UNIT=link_update`` (RTL
-``f48f4f0``). The worst path from ``slots`` to ``slots_next`` of
-``mpf_link_update`` has 223 ps of slack between the 500 ps port budgets,
-which is 1,277 ps of logic. The loop adds to this the clock-to-q of
-``wb_entry_reg``, the forward and write-data multiplexers and the setup
-time.
+The one failing register-to-register path of the unit runs is the second
+link stage (``link.rst``, Synthesis), which two restructurings brought from
+an estimated miss to -81 ps but did not close.
 
-The selection network of the lane bypass was measured the same way with
-``make synth-unit UNIT=dep_select`` (RTL ``cce8d9a``, 29,363 cells). Its
-worst path, from the items to the second youngest chain (``second``), has
-399 ps of slack between the port budgets, which is 1,101 ps of logic. The
-full bypass adds the table read multiplexers ahead of it and the table write
-after it.
+Layout
+------
 
-Open items
-----------
-
-Two arrays that are not RAMs, in three instances, are inferred as memories
-of more than 4,096 bits, so the stock flow stops on ``mpf_link``,
-``mpf_chase`` and ``mpf_top`` until the RTL is changed. They are meant as flops (two writes per
-cycle, or one word per tracker entry), and with the limit raised they are
-mapped to flops.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Array
-     - Words x bits
-     - Instances
-   * - ``mpf_link_queue``, ``data_reg``
-     - 32 x 181
-     - Two, one per bank queue
-   * - ``mpf_chase``, ``slot_beta_reg``
-     - 32 x 192
-     - One
-
-The fakeregfile macros have a write mask (``wmask_in``), which
-``mpf_ram_1r1w_asap7`` leaves unconnected. It must be tied so that every bit
-is written before the block is laid out.
+``make pnr`` lays out the block unit by unit with the same
+``syn/config.mk`` and ``syn/constraints.sdc``, through route and the flow's
+final report, which times both corners (WC and BC) with extracted
+parasitics. Its results go to ``build/syn/pnr/``. The floorplan uses 40%
+core utilization, a placement density of 0.55 and a 2 um halo around each
+macro.
 
 Not run
 -------
 
-The following were not run or did not finish.
-
-* ``make synth`` on ``mpf_top``. With the stock configuration it stops at
-  the memory limit (see `Open items`_). With ``SYNTH_MEMORY_MAX_BITS=8192``
-  it reached the ABC mapping step with 508,882 gates and was stopped there,
-  because ABC would not have finished in the time available. There are no
-  whole-design figures.
-* ``make synth-unit`` for ``dep``, ``link`` and ``req``. Each ran for over
-  20 minutes of CPU time in the flow's ABC mapping step without finishing
-  (``mpf_req`` for over 55 minutes on 29,480 gates).
-* ``make pnr`` for any unit. No layout, hold slack at the fast corner or
-  routed timing exists.
+* ``make synth`` on the current RTL. The ``mpf_top`` row is of ``7bcdd1b``.
+* ``make pnr`` for any unit or the whole block. No layout, hold slack at the
+  fast corner or routed timing exists.
 * Hold analysis of the synthesized netlists and simulation of a netlist.
