@@ -54,4 +54,4 @@ clean:
 
 # tests
 test:
-	BUILD=$(BUILD) dv/run_suite.sh $(UNIT_TESTS) test-top
+	BUILD=$(BUILD) dv/run_suite.sh $(UNIT_TESTS) test-top timing-summary

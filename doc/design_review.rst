@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second review of the plan added the cases
-marked R2. Each row gives the failing case, its severity, the fix now in the
+marked R2, and a review of the rewritten chain tracker and stride table the
+cases marked R3. Each row gives the failing case, its severity, the fix now in the
 specification, and the test or run that covers it. Tests are named by make
 target and test name (``make test-top-<name>`` runs one top-level test).
 
@@ -140,10 +141,11 @@ target and test name (``make test-top-<name>`` runs one top-level test).
        training cache, so every record misses and no stride verdict or
        run-ahead starts.
      - medium
-     - The training cache holds 16 entries. Loops of more than 16 load PCs
-       still miss (listed in ``known_issues.rst``). Two misses per cycle
-       are taken, with eight miss entries.
-     - ``test-unit-stride``, ``test-top-kernel_spmv`` (training drops)
+     - The training cache and the miss file are gone. The 256-entry table
+       is held in flops with two read and two write ports, and every record
+       gets its verdict from, and trains, its own entry (see R3-9).
+     - ``test-unit-stride``, ``test-top-kernel_spmv8``,
+       ``test-top-kernel_colscan``, ``test-top-stride_table``
    * - R2-6
      - A pointer loaded once stays in a register while 512 more loads
        retire, and its 10-bit stamp then looks younger than every new
@@ -152,3 +154,70 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - Chains are marked old before their age reaches half the stamp range
        and rank below every young chain.
      - ``test-unit-dep``
+   * - R3-1
+     - A hop entry is ended by a probe or its age while in SENDING, so its
+       read still leaves. If the entry were freed without drain, the 3-bit
+       entry generation could wrap while that read is held behind a slow
+       walk, and its word would be taken by a later chase in the entry.
+     - high
+     - None needed in the RTL, which moves the entry through WAIT and drains
+       it there. The rule is not yet stated in these words
+       (``known_issues.rst``).
+     - ``test-unit-chase`` (case ``timeout_reuse``); the checker's owner and
+       generation assertion
+   * - R3-2
+     - A probe ends a WAIT entry in the cycle its word arrives. Taking the
+       word and also draining the entry would hold it until the next
+       context switch.
+     - high
+     - None needed in the RTL, where an answer in the freeing cycle cancels
+       the drain. Not yet stated in these words.
+     - ``test-unit-chase`` (case ``random_walks``)
+   * - R3-3
+     - Ops of a self-link producer one cycle apart reach the tracker before
+       the chase has read ahead, so their probes are lost at hops 0 and a
+       later op ends the chase off its walk, every few ops.
+     - medium
+     - Open. A rule that holds an overtaken chase was built and left out,
+       because it stopped nearly every hop chase under the back-to-back
+       replay (``known_issues.rst``).
+     - ``test-top-kernel_list`` (``CHASE_OFFWALK`` reported)
+   * - R3-4
+     - A producer op dropped before the link table sends no probe, so the
+       next op is compared with the wrong history slot and an on-walk chase
+       is ended.
+     - medium
+     - Open, with R3-3.
+     - None
+   * - R3-5
+     - One entry is free and both allocation lanes pick it in one cycle.
+     - medium
+     - None needed in the RTL, where lane 1 excludes lane 0's pick and is
+       dropped with ``DROP_CHASE_FULL``. Not yet stated in these words.
+     - ``test-unit-chase`` (case ``full_tracker``)
+   * - R3-6
+     - A probe in the SENDING cycle at hops 0 was not ordered against the
+       increment, so two readings gave different walk checks.
+     - low
+     - Open, with R3-3. The RTL skips the walk check in that cycle.
+     - None
+   * - R3-7
+     - An entry ended by a probe while in the engine could also count a
+       cycle or lifetime end.
+     - low
+     - None needed in the RTL, which counts nothing for an ending entry's
+       stage-3 result. Its candidates are still sent.
+     - ``test-unit-chase`` (case ``lifetime``)
+   * - R3-8
+     - The register map listed ``CNT[0..39]``, so counters 40 to 44 read as
+       unmapped under one reading.
+     - low
+     - The map covers ``CNT[0..44]`` at ``0x100`` to ``0x1b0``.
+     - ``test-unit-regs``
+   * - R3-9
+     - The stride rows of ``interface.rst`` and ``registers.rst`` still
+       described the training cache and its drop counter.
+     - low
+     - Both describe the flop table, and ``DROP_STRIDE_QUEUE`` as never
+       incremented.
+     - ``test-top-drop_stride_queue``

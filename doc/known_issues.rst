@@ -2,10 +2,10 @@ Known issues
 ============
 
 Each entry is a failing test, a missed or unmeasured target, a feature not
-yet built or a weakness found by a probe or by reasoning, with its reason.
-Failing tests listed here stay in the suite and are kept out of the CI
-verdict by name (``TOP_KNOWN_FAIL`` in ``dv/tb.mk``, ``known`` rows in
-``dv/mutants/mutants.tsv``).
+yet built or a weakness found by a probe, a review or by reasoning, with its
+reason. Failing tests listed here stay in the suite and are kept out of the
+CI verdict by name (``TOP_KNOWN_FAIL`` and ``TIMING_KNOWN_FAIL`` in
+``dv/tb.mk``, ``known`` rows in ``dv/mutants/mutants.tsv``).
 
 Sign-off
 --------
@@ -16,36 +16,22 @@ Sign-off
 
    * - Item
      - Reason
-   * - Whole-design synthesis not completed
-     - ``make synth`` on ``mpf_top`` reached technology mapping at about
-       509,000 generic gates and was stopped after it could not finish in
-       the time available. No whole-design slack, cell count or area exists.
-       The per-unit figures in ``synthesis.rst`` are from
-       ``make synth-unit``.
-   * - ``mpf_req`` not timed as a unit
-     - Its ``make synth-unit`` run did not finish technology mapping, first
-       on a loaded machine and again on an otherwise idle machine, where it
-       was stopped after about 30 minutes in ABC.
-   * - ``mpf_dep`` and ``mpf_link`` timed only with hierarchical synthesis
-     - With the stock flattened flow, technology mapping of either unit does
-       not finish in the time available (``dep.rst`` and ``link.rst``,
-       Synthesis). Both units were timed with ``SYNTH_HIERARCHICAL=1`` given
-       to ``make synth-unit``, which ``syn/config.mk`` does not set. On such
-       a netlist ``syn/sta.tcl`` stops at its first hierarchical instance, so
-       the figures come from the same checks applied to every leaf cell.
    * - Second link stage misses 400 MHz
-     - In ``make synth-unit UNIT=link SYNTH_HIERARCHICAL=1`` the path from
-       the op's hash through the OB selection and the 68-bit subtraction into
-       the range check has -81 ps, and the inputs ``ctx_gen`` and
-       ``ctx_switch`` reach it with -248 and -191 ps (``link.rst``,
-       Synthesis). Two restructurings did not close it.
-   * - ``mpf_req`` needs hierarchical synthesis
-     - ``make synth-unit UNIT=req`` with the default flattened flow does not
-       finish ABC (stopped after 18 minutes of CPU time), because of the
-       SAT-based choice computation on the logic behind the recent-line
-       filter hit. With ``SYNTH_HIERARCHICAL=1`` it finishes and meets timing
-       (``req.rst``). ``syn/config.mk`` does not set it, and ``syn/sta.tcl``
-       stops on a hierarchical netlist.
+     - In ``make synth-unit UNIT=link`` the path from the op's hash through
+       the observation selection and the 68-bit subtraction into the range
+       check has -81 ps, and the inputs ``ctx_gen`` and ``ctx_switch`` reach
+       it with -248 and -191 ps against the 500 ps input budget
+       (``link.rst``, Synthesis). Two restructurings did not close it.
+   * - Whole design not timed on the current RTL
+     - The last finished ``make synth`` is of ``7bcdd1b``, before the unit
+       changes of this release (``synthesis.rst``). It failed by -1,383 ps on
+       paths that the later ``mpf_link`` changes address, which no
+       whole-design run has yet confirmed.
+   * - Flattened synthesis does not finish
+     - ``mpf_dep``, ``mpf_link``, ``mpf_req`` and ``mpf_top`` finish
+       technology mapping only with the module hierarchy kept
+       (``SYNTH_HIERARCHICAL`` in ``syn/config.mk``), and ``mpf_top`` takes
+       about 100 minutes to synthesize that way.
    * - Layout not run
      - ``make pnr`` is written and has not been run, so no routed, hold or
        fast-corner figure exists, and the netlist has not been simulated
@@ -54,16 +40,15 @@ Sign-off
      - ``m28`` (the default consumer hash of an unselected observation slot
        in ``mpf_link_ob``) survives ``test-unit-link``. The value is masked
        by the slot's valid bit downstream, but no equivalence proof or
-       killing test exists, and the two waivers are used by ``m22`` and
-       ``m24``. It is kept out of the mutant verdict by name.
-   * - Whole-design equivalence proofs for mutants
+       killing test exists. It is kept out of the mutant verdict by name.
+   * - Mutant equivalence proofs
      - Only ``m14`` is proved equivalent (eqy on ``mpf_link_update``). The
-       waived rows ``m22`` and ``m24`` rest on the written arguments in the
-       table.
+       waived row ``m24`` rests on the written argument in the table.
    * - Formal depth
      - The recent-line filter proofs are bounded (140 cycles with 2-bit
        lines, 6 cycles at full width). No progress bound is proved for the
-       chain tracker or the read table.
+       chain tracker or the read table. The chase lifetime bound is checked
+       by a concurrent assertion in simulation only.
 
 Design
 ------
@@ -74,23 +59,58 @@ Design
 
    * - Item
      - Reason
-   * - Stride table area
-     - The table is held in flops with two read and two write ports, so that
-       every record trains without a drop. ``mpf_stride`` has 261,142 cells
-       and 30,217.8 um2 (``make synth-unit UNIT=stride``), about 3.3 times
-       the area of the earlier version with a training cache and RAM macros.
+   * - Review cases R3-3, R3-4 and R3-6 open
+     - A burst of producer ops one or two cycles apart ends a hop chase off
+       its walk and restarts it every few ops (R3-3), a dropped producer op
+       ends an on-walk chase (R3-4), and a probe in the read's sending cycle
+       is not compared (R3-6) (``design_review.rst``). A fix that holds a
+       chase that its producer has overtaken was built and then left out,
+       because under the back-to-back replay it stopped nearly every hop
+       chase (``kernel_list`` value reads 428 to 0, and the cyclic-lists
+       checks failed).
+   * - Review cases R3-1, R3-2, R3-5 and R3-7 stated loosely
+     - The RTL drains an entry ended in SENDING, frees without drain an
+       entry whose answer arrives in its freeing cycle, drops lane 1's
+       allocation when one entry is free, and counts one end reason per
+       chase, but ``chase.rst`` does not yet state these rules in those words
+       and no assertion checks them.
+   * - ``drop_stale`` fails
+     - ``mpf_link`` clears its op queues and candidate buffers at a context
+       switch without a count, so 69 direct candidates of ops retired just
+       before the 24 switches of the test are neither issued nor counted,
+       against the rule that every candidate that does not issue is counted
+       once (``test-top-drop_stale``).
    * - ``kernel_spmv8_rows`` overflows the observation buffer
      - Every ``col_idx`` and ``val`` load of a row is a consumer of
        ``row_ptr[i]``, so 16 observations wait for the next row's op beside
        the eight ``x[col]`` observations, beyond the 16 entries of the
        buffer. The model expires 36,401 observations and the RTL 30,220
        (``DROP_OB_EXPIRE``) over 53,830 loads, so the zero training drop
-       target is missed by the specified buffer, and coverage is 55.7%
-       (``test-top-kernel_spmv8_rows``). Under this overflow the two also
-       disagree on training (``OBS_RECOGNIZED`` 9,430 in the RTL and 3,261
-       in the model), and the RTL issues direct prefetches of the ``x[col]``
-       links that the model never forms. Which side departs from the
-       observation buffer rules has not been found.
+       target is missed by the specified buffer on this kernel, and
+       coverage is 55.7% (``test-top-kernel_spmv8_rows``, and the same
+       disagreement fails ``test-timing-spmv8_rows``). Under this
+       overflow the two also disagree on training (``OBS_RECOGNIZED`` 9,430
+       in the RTL and 3,261 in the model), and the RTL issues direct
+       prefetches of the ``x[col]`` links that the model never forms. Which
+       side departs from the observation buffer rules has not been found.
+   * - Tree walks are barely covered
+     - In the memory-timing replay 7.2% of the tree kernel's demand L1
+       misses are covered (``make test-timing-tree``). A hop chase follows
+       the lowest self-link slot only, and a search descends left or right
+       by a data-dependent compare, so the chase is ended off its walk at
+       about every second level. This cause was found by reading the rules,
+       not by a probe.
+   * - Hop chase behind a fast producer
+     - In the back-to-back replay the producer passes about 16 nodes during
+       one value read, so a hop chase is overtaken, compared with a read for
+       an instance already passed and restarted (``CHASE_OFFWALK``, 73 in
+       ``test-top-kernel_list``). Only the timing replay shows how far ahead
+       a chase reads.
+   * - Stride table area
+     - The table is held in flops with two read and two write ports, so that
+       every record trains without a drop. ``mpf_stride`` has 261,142 cells
+       and 30,217.8 um2 (``make synth-unit UNIT=stride``), about 3.3 times
+       the area of the earlier version with a training cache and RAM macros.
    * - Micro-TLB not tagged with the ASID
      - The micro-TLB assumes the ASID changes only with a context switch
        event, as ``interface.rst`` requires of the core.
@@ -103,11 +123,6 @@ Design
      - A chase on a cycle of up to eight nodes ends after one pass, and the
        next op of a producer still walking the cycle starts a new chase. Such
        a producer costs about one read per op, mostly value-buffer hits.
-   * - Chase behind its producer
-     - A chase that the producer overtakes is compared with a read made for
-       an instance already passed and is restarted at the producer's
-       position, counted as ``CHASE_OFFWALK`` (8 of them in
-       ``test-top-list_cyclic``).
    * - Walk hash aliasing
      - The walk and cycle checks compare 16-bit hashes. Two node VAs that
        differ above bit 15 can share a hash, which ends a chase early as a
@@ -116,11 +131,6 @@ Design
      - The first value read of a new context to a line the old context
        requested within the filter window is dropped as a duplicate and
        ends its chain.
-   * - Unit references written beside the RTL
-     - The unit references of ``mpf_acc``, ``mpf_regs``, ``mpf_dep``,
-       ``mpf_link``, ``mpf_stride``, ``mpf_xlat`` and ``mpf_req`` were written by the
-       designer of each unit from the specification. The top-level model is
-       independent of the RTL.
 
 Verification
 ------------
@@ -131,13 +141,20 @@ Verification
 
    * - Item
      - Reason
-   * - ``test-top-withdraw`` fails
+   * - ``withdraw`` fails
      - The test expects one op with the L2 held to leave exactly one value
        read in the output queue. When that op finds the hop chase off its
        walk, the ended entry's read and the first read of the restarted
-       chase can both be queued, and
-       ``DROP_WITHDRAW`` (or ``DROP_TLB_STALE``) counts 2. The expectation
-       predates the walk check.
+       chase are both queued, and ``DROP_WITHDRAW`` (or ``DROP_TLB_STALE``)
+       counts 2. The expectation predates the walk check and is not yet
+       derived from the model (``test-top-withdraw``).
+   * - ``drop_chase_evt`` fails
+     - The chase need check excuses one need per counted ending, but a
+       run-ahead allocation lost to a full tracker (``DROP_CHASE_FULL``, 636
+       in the test) loses its value read and each consumer prefetch, so
+       1,037 unmet needs exceed the 900 counted endings although every loss
+       is counted (``test-top-drop_chase_evt``). The check, not the RTL, is
+       the suspect, and this has not been confirmed.
    * - Completeness with chasing on
      - Hop reads, and run-ahead reads and their consumer prefetches with the
        K limit at 1, are checked as needs against counted endings
@@ -145,19 +162,11 @@ Verification
        above 1 and direct candidates of run-ahead ops are still only
        allowed. The need check is an aggregate, so one counted ending can
        excuse a need of another chase.
-   * - Timing tests outside CI
-     - The ``timing_*`` tests take about a minute each and are run by
-       ``make timing-summary``, not by ``make test-top``.
-   * - Chase needs behind the producer
-     - In the back-to-back replay most hop needs are met only as behind
-       (10,914 of 12,280 on ``kernel_list``), because the producer passes
-       about 16 nodes during one value read. A chase that stays behind
-       within the busy bounds passes the need check there, and only the
-       timing replay shows how much of a walk it reads ahead.
-   * - ``mpf_req`` unit paths
-     - ``mpf_req`` has no testbench of its own. Its request paths are aimed
-       at by top-level tests only (``drop_pf_l1``, ``drop_ort_wait``,
-       ``drop_vbuf_full``, ``drop_xlat_wait``, ``withdraw``).
+   * - Unit references written beside the RTL
+     - The unit references of ``mpf_acc``, ``mpf_regs``, ``mpf_dep``,
+       ``mpf_link``, ``mpf_stride``, ``mpf_xlat``, ``mpf_chase`` and
+       ``mpf_req`` were written by the designer of each unit from the
+       specification. The top-level model is independent of the RTL.
    * - Accuracy on the ``rand_values`` trace
      - The trace's consumers load from ``a1 + 16``, ``8 * a2 + base`` and
        ``a5 + 4``, so its links are real and it is not random-value traffic
@@ -170,30 +179,8 @@ Verification
        ``drop_chase_evt`` checks that the first is reached, and
        ``drop_flip`` that the second lies between 1 and the model's flips.
        ``DROP_QUEUE_STRIDE`` is checked within the eight stride candidates
-       that the model allows in ``drop_queue_stride``.
-   * - ``drop_xlat_wait`` fails
-     - Two prefetches waiting at ``m_l2_req`` when ``s_ctx_xlat_en`` falls
-       stay valid and transfer when the L2 is ready two edges later, where a
-       transfer may complete only at the first edge with the level low. Kept
-       out of the verdict.
-   * - ``drop_vbuf_full`` fails
-     - Ten run-ahead entries end on the uncounted value-buffer notice (row
-       above), so ``DROP_VBUF_FULL`` is 0 and the ends of the entries do not
-       add up. Kept out of the verdict.
-   * - ``drop_flip`` fails
-     - This RTL does not count ``DROP_FLIP``, so the counter is 0 with 568
-       flips sent in bursts of sixteen. Kept out of the verdict.
-   * - ``drop_chase_cycle``, ``drop_chase_offwalk``, ``drop_chase_lifetime``
-       fail
-     - This RTL has no walk check and no cycle or lifetime end for hop
-       chases, so ``CHASE_CYCLE``, ``CHASE_OFFWALK`` and ``CHASE_LIFETIME``
-       stay 0. Kept out of the verdict.
-   * - ``drop_stale`` fails
-     - ``mpf_link`` clears its ops and candidate buffers at a context switch
-       without a count, so 69 direct candidates of ops retired just before
-       the 24 switches are neither issued nor counted, against the rule that
-       every candidate that does not issue is counted once. Kept out of the
-       verdict.
+       that the model allows in ``drop_queue_stride``, and
+       ``CHASE_LIFETIME`` against a hand count of 1.
    * - Per-PC stride check of the kernels
      - An expected stride candidate that never issued counts as a duplicate
        when any request of the test fetched its line, whenever that was, and
@@ -208,10 +195,3 @@ Verification
        another distance, so a change that shows no such request, or a
        window too short, can still fail a test, and while the window lasts
        lost stride candidates are not checked.
-   * - ``mpf_req`` unit paths
-     - ``mpf_req`` has no testbench of its own. Prefetch-to-L1 through it, a
-       translated value read waiting on an outstanding read of its line, the
-       ``DROP_WITHDRAW`` count and all four value-buffer lines held are not
-       aimed at by any unit case.
-   * - ``DROP_CHASE_EVT`` in unit tests
-     - No unit case aims at a lost chase-to-link event.

@@ -28,8 +28,8 @@ TOP_DROP := drop_pf_l1 drop_addr drop_xlat_wait drop_link_queue drop_ob_expire d
 TOP_TESTS += $(TOP_DROP)
 
 # failing tests listed in doc/known_issues.rst, run and reported but kept out of the verdict
-TOP_KNOWN_FAIL := withdraw kernel_spmv8_rows drop_xlat_wait drop_vbuf_full drop_flip drop_stale \
-	drop_chase_cycle drop_chase_offwalk drop_chase_lifetime
+TOP_KNOWN_FAIL := withdraw kernel_spmv8_rows drop_stale drop_chase_evt
+TIMING_KNOWN_FAIL := timing_spmv8_rows
 
 TB_VFLAGS := --binary --timing --assert -j $(NPROC) --x-initial unique --x-assign unique \
 	--timescale 1ns/1ps --output-split 8000 --output-split-cfuncs 1000 -Wno-fatal -Wno-lint -Wno-style --top-module tb_top -Mdir $(TB_DIR) -o Vtb_top \
@@ -83,5 +83,10 @@ timing-summary: $(TB_BIN)
 		>>$(TB_DIR)/timing.txt 2>&1 || true
 	@grep -E '^(PASS|FAIL) ' $(TB_DIR)/timing.txt | sort -k2
 	@grep -h '^MEASURE timing' $(TOP_TIMING:%=$(TB_DIR)/%.log) 2>/dev/null || true
-	@pass=$$(grep -c '^PASS ' $(TB_DIR)/timing.txt); fail=$$(( $(words $(TOP_TIMING)) - pass )); \
+	@pass=$$(grep -c '^PASS ' $(TB_DIR)/timing.txt); \
+		known=0; for name in $(TIMING_KNOWN_FAIL); do \
+			grep -qx "PASS $$name" $(TB_DIR)/timing.txt || { echo "XFAIL $$name (doc/known_issues.rst)"; known=$$((known + 1)); }; \
+		done; \
+		fail=$$(( $(words $(TOP_TIMING)) - pass - known )); \
+		echo "known failures kept out of the verdict: $$known"; \
 		echo "$$pass passed, $$fail failed"; test $$fail -eq 0
