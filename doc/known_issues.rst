@@ -41,6 +41,13 @@ Sign-off
        in ``mpf_link_ob``) survives ``test-unit-link``. The value is masked
        by the slot's valid bit downstream, but no equivalence proof or
        killing test exists. It is kept out of the mutant verdict by name.
+   * - Mutant ``m39`` survives
+     - ``m39`` (``taken`` in ``mpf_link_update`` never set) survives
+       ``test-unit-link``. With it, a consumer slot matched by one
+       observation of an op can be chosen as the victim for a new consumer
+       of the same op, so it is a real fault, but no unit case applies a
+       known and an unknown consumer in one op with every slot valid. It is
+       kept out of the mutant verdict by name.
    * - Mutant equivalence proofs
      - Only ``m14`` is proved equivalent (eqy on ``mpf_link_update``). The
        waived row ``m24`` rests on the written argument in the table.

@@ -18,7 +18,7 @@ RTL is Verilog-2005 on one clock, aimed at 400 MHz on ASAP7.
    ^ chain-select flips             v                      v
    +-------------------------- mpf_link <-- verdicts -- mpf_stride
                                512 x 4 links,   (2 cycles)  256 entries,
-                               2 banks, OB 16               16-entry cache
+                               2 banks, OB 16               flops, 2R2W
                                 |   |    ^ events, hop state   |
                          direct |   | allocations              | stride
                                 |   v    |                     |
@@ -41,15 +41,18 @@ RTL is Verilog-2005 on one clock, aimed at 400 MHz on ASAP7.
   drop.
 - Dependence table of `x1` to `x31` with two chains per register, same-cycle
   bypass across lanes, and old-chain marking so 10-bit stamps never alias.
-- Stride table of 256 entries (64 x 4) in a 1R1W RAM behind a 16-entry
-  two-port training cache, with 2-bit confidence and hysteresis.
+- Stride table of 256 entries (64 x 4) in flops with two read and two write
+  ports, so every record gets its verdict from its own entry and trains it,
+  two records per cycle, with 2-bit confidence and hysteresis.
 - Link table of 512 producers with four consumers each and four betas per
   consumer (alpha 1, 2, 4, 8), in two banks of 1R1W RAM, with an observation
   buffer that pairs each consumer address with the producer instance that fed
   it.
 - Chain tracker of 32 entries for run-ahead (adaptive K, 1 to 16) and
-  self-link hop chases (up to 8 hops), with value reads coalesced by line and
-  a bounded lifetime per entry.
+  self-link hop chases (up to 8 hops ahead), with value reads coalesced by
+  line. A hop chase follows its producer's walk and restarts when the
+  producer leaves it, ends on a repeated node or after 64 reads, and every
+  entry ends within 4,096 cycles.
 - Candidate checks for generation, enables, translation, canonical form, null
   page and line crossing, a 16-entry micro-TLB with fault entries, R, U and
   cacheable permission, and a 64-line recent-line filter.
@@ -82,12 +85,12 @@ make lint elab test coverage formal mutants
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation, ASAP7 and checker builds, and a Verible format check |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | Unit tests and top-level tests, closing with `N passed, N failed` |
+| `make test` | Unit tests, top-level tests and the memory-timing replay of every trace (`make timing-summary`), closing with `N passed, N failed` |
 | `make traces` | Builds the kernels and synthetic retire traces into `build/traces/` |
 | `make coverage` | Line, branch and cover-point coverage of the top-level tests |
 | `make formal` | SymbiYosys proofs of the queues and the recent-line filter, and their SVA run in Verilator |
 | `make mutants` | Deliberate one-line RTL faults (test bugs applied to copies) run against their tests |
-| `make synth`, `make synth-unit UNIT=<unit>` | Synthesis and slow-corner timing on ASAP7 (outside CI) |
+| `make synth`, `make synth-unit UNIT=<unit>` | Synthesis with the module hierarchy kept and slow-corner timing on ASAP7 (outside CI, about 100 minutes for `mpf_top`) |
 | `make pnr` | The stock OpenROAD flow unit by unit, because the whole block is far above 40,000 cells (outside CI, see `doc/synthesis.rst`) |
 
 The kernels are built with `gcc-riscv64-unknown-elf`. Spike is not packaged
@@ -99,21 +102,54 @@ retire trace (`doc/traces.rst`).
 
 Only measured figures are listed, each with the make target that measured
 it. The kernel figures are from one run of each kernel trace at two loads per
-cycle.
+cycle, in the back-to-back replay unless the memory-timing replay is named.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Retire stalls | zero, ever | zero: the retire tap has no ready signal | structural |
-| Training drops at two loads per cycle | zero on the team's kernels | 0 on each of spmv, list, tree, hash, isort, stride | `make test-top-kernel_<name>` |
+| Training drops at two loads per cycle | zero on the team's kernels | 0 on each of spmv, spmv8, colscan, list, tree, hash, isort, stride; 30,220 observation-buffer expiries on spmv8_rows (known issue) | `make test-top-kernel_<name>` |
 | Direct-path latency on a micro-TLB hit | 6 cycles or fewer | 6 cycles | `make test-top-latency` |
-| Coverage of the unlimited model's link set | at least 85% | spmv 100.0%, list 100.0%, tree 93.1%, hash 100.0%, isort 100.0% (stride has no links) | `make test-top-kernel_<name>` |
+| Coverage of the unlimited model's link set | at least 85% | spmv 100.0%, spmv8 99.9%, colscan 100.0%, list 100.0%, tree 93.1%, hash 100.0%, isort 100.0% (stride has no links); spmv8_rows 55.7% (known issue) | `make test-top-kernel_<name>` |
+| Stride prefetches for every strided load PC | every PC | spmv8 20 of 20, colscan 12 of 12, spmv8_rows 21 of 21 | `make test-top-kernel_<name>` |
 | Noise after 10,000 loads of random values | under 1 prefetch per 1,000 loads | 0 per 1,000 loads, with values drawn as mapped pointers, small indices and addresses near other loads | `make test-top-noise` |
 | Requests on the `rand_values` trace (real links, not a noise figure) | none | 99.2 requests and 10.8 prefetches per 1,000 loads, 22.2% of prefetches useful | `make test-top-trace_rand_values` |
-| RTL line and branch coverage | 90% | 98.1% | `make coverage` |
-| Cover points of the test plan | every point hit | 25 of 25 hit | `make coverage` |
-| Formal proofs | pass | 5 proofs and their SVA run pass (depths in `doc/formal.rst`) | `make formal` |
-| Mutants | every drawn fault killed, at most two waived | of 31 rows: 26 killed, 1 proved equivalent with eqy, 2 waived with reasons, 1 known survivor, 1 removed because it does not build | `make mutants` |
-| Timing at 400 MHz, slow corner, before placement | no negative slack | stride +364 ps, chase +530 ps, xlat +542 ps, acc +933 ps, regs +1394 ps, each at the commit named in `doc/synthesis.rst` (stride before its eight-entry miss file); dep, link, req and the whole design not finished | `make synth-unit UNIT=<unit>` |
+| RTL line and branch coverage | 90% | COVERAGE_FIGURE | `make coverage` |
+| Cover points of the test plan | every point hit | COVERPOINT_FIGURE | `make coverage` |
+| Formal proofs | pass | FORMAL_FIGURE | `make formal` |
+| Mutants | every drawn fault killed, at most two waived | MUTANT_FIGURE | `make mutants` |
+| Timing at 400 MHz, slow corner, before placement | no negative slack | register to register: dep +834 ps, stride +748, chase +856, xlat +1,143, req +1,424, acc +1,617, regs +1,793; link -81 ps (known issue); whole design not timed on this RTL | `make synth-unit UNIT=<unit>` (commits in `doc/synthesis.rst`) |
+
+The memory-timing replay (`doc/verification.rst`) retires each load only
+once its data would have returned from a model L1D (4 cycles), L2 (20 to 40
+cycles) or memory (200 cycles), where a line the block prefetched or
+value-read is an L2 hit. It gives the share of demand L1 misses whose line
+was requested by the block first, the share of prefetches later hit by a
+demand load, and the requests per 1,000 loads. The requirements set no
+target for these. Before is the chain tracker of `7bcdd1b`, after is this
+release.
+
+| Trace | Covered L1 misses before, after | Useful prefetches after | Requests per 1,000 loads before, after | Make target |
+|---|---|---|---|---|
+| spmv | 74.2%, 74.1% | 92.9% | 334.2, 334.1 | `make test-timing-spmv` |
+| spmv8 | not run, 85.0% | 98.6% | not run, 329.4 | `make test-timing-spmv8` |
+| colscan | not run, 77.0% | 81.2% | not run, 166.4 | `make test-timing-colscan` |
+| list | 61.3%, 66.0% | 100.0% | 187.6, 211.1 | `make test-timing-list` |
+| tree | 10.6%, 6.9% | 100.0% | 49.9, 58.1 | `make test-timing-tree` |
+| hash | 44.4%, 47.7% | 91.7% | 178.9, 195.8 | `make test-timing-hash` |
+| isort | 4.7%, 4.7% | 89.6% | 312.8, 313.3 | `make test-timing-isort` |
+| stride | 36.6%, 36.6% | 67.8% | 236.8, 236.8 | `make test-timing-stride` |
+| cyclic_lists | 0.0%, 66.4% | no prefetches | 0.0, 79.1 | `make test-timing-cyclic_lists` |
+| null_lists | 33.5%, 32.6% | 88.0% | 179.9, 180.2 | `make test-timing-null_lists` |
+| rand_values | 11.4%, 11.3% | 84.2% | 182.0, 181.5 | `make test-timing-rand_values` |
+| index_wrap | 42.2%, 41.6% | 98.0% | 378.2, 377.0 | `make test-timing-index_wrap` |
+| noncanonical | 1.9%, 2.6% | no prefetches | 26.8, 26.1 | `make test-timing-noncanonical` |
+| supervisor | 56.6%, 58.9% | no prefetches | 287.4, 311.5 | `make test-timing-supervisor` |
+
+On the cyclic-lists trace the block went from one value read in 25,000 loads
+to value reads of 60 of the 63 node lines of the 64-node list and 92 of the
+866 of the 1,500-node list in the back-to-back replay
+(`make test-top-trace_cyclic_lists`), and 62 of 63 and 847 of 866 in the
+memory-timing replay. Tree walks stay poorly covered (known issue).
 
 Known issues, missed targets and features not yet built are in
 `doc/known_issues.rst`.
