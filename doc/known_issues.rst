@@ -172,7 +172,7 @@ Verification
    * - Unit references written beside the RTL
      - The unit references of ``mpf_acc``, ``mpf_regs``, ``mpf_dep``,
        ``mpf_link``, ``mpf_stride``, ``mpf_xlat``, ``mpf_chase`` and
-       ``mpf_req`` were written by the designer of each unit from the
+       ``mpf_req`` were written with each unit's RTL from the
        specification. The top-level model is independent of the RTL.
    * - Accuracy on the ``rand_values`` trace
      - The trace's consumers load from ``a1 + 16``, ``8 * a2 + base`` and
