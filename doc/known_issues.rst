@@ -36,11 +36,6 @@ Sign-off
      - ``make pnr`` is written and has not been run, so no routed, hold or
        fast-corner figure exists, and the netlist has not been simulated
        from X.
-   * - Mutant ``m28`` survives
-     - ``m28`` (the default consumer hash of an unselected observation slot
-       in ``mpf_link_ob``) survives ``test-unit-link``. The value is masked
-       by the slot's valid bit downstream, but no equivalence proof or
-       killing test exists. It is kept out of the mutant verdict by name.
    * - Mutant ``m39`` survives
      - ``m39`` (``taken`` in ``mpf_link_update`` never set) survives
        ``test-unit-link``. With it, a consumer slot matched by one

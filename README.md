@@ -113,10 +113,10 @@ cycle, in the back-to-back replay unless the memory-timing replay is named.
 | Stride prefetches for every strided load PC | every PC | spmv8 20 of 20, colscan 12 of 12, spmv8_rows 21 of 21 | `make test-top-kernel_<name>` |
 | Noise after 10,000 loads of random values | under 1 prefetch per 1,000 loads | 0 per 1,000 loads, with values drawn as mapped pointers, small indices and addresses near other loads | `make test-top-noise` |
 | Requests on the `rand_values` trace (real links, not a noise figure) | none | 99.2 requests and 10.8 prefetches per 1,000 loads, 22.2% of prefetches useful | `make test-top-trace_rand_values` |
-| RTL line and branch coverage | 90% | COVERAGE_FIGURE | `make coverage` |
-| Cover points of the test plan | every point hit | COVERPOINT_FIGURE | `make coverage` |
-| Formal proofs | pass | FORMAL_FIGURE | `make formal` |
-| Mutants | every drawn fault killed, at most two waived | MUTANT_FIGURE | `make mutants` |
+| RTL line and branch coverage | 90% | 99.1% | `make coverage` |
+| Cover points of the test plan | every point hit | 25 of 25 hit | `make coverage` |
+| Formal proofs | pass | 5 proofs pass (link queue and two xlat queue proofs unbounded, two filter proofs bounded at depths 6 and 140), and their SVA run; no chase or read-table proof yet | `make formal` |
+| Mutants | every drawn fault killed, at most two waived | of 43 rows: 27 killed (m28 now among them), 1 proved equivalent with eqy, 1 waived with its reason, 1 known survivor (m39), 13 removed because their line is gone after the stride and link rewrites or they do not build | `make mutants` |
 | Timing at 400 MHz, slow corner, before placement | no negative slack | register to register: dep +834 ps, stride +748, chase +856, xlat +1,143, req +1,424, acc +1,617, regs +1,793; link -81 ps (known issue); whole design not timed on this RTL | `make synth-unit UNIT=<unit>` (commits in `doc/synthesis.rst`) |
 
 The memory-timing replay (`doc/verification.rst`) retires each load only
