@@ -55,6 +55,17 @@ endef
 $(TOP_TESTS:%=test-top-%): test-top-%: $(TB_BIN)
 	@$(call tb_run,$*)
 
+# verdict over a results file: every test passes but those listed as known failures
+define tb_verdict
+pass=$$(grep -c '^PASS ' $(1)); \
+	known=0; for name in $(3); do \
+		grep -qx "PASS $$name" $(1) || { echo "XFAIL $$name (doc/known_issues.rst)"; known=$$((known + 1)); }; \
+	done; \
+	fail=$$(( $(words $(2)) - pass - known )); \
+	echo "known failures kept out of the verdict: $$known"; \
+	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+endef
+
 # kernel and synthetic traces come from the trace targets; a missing trace fails its test
 test-top: $(TB_BIN)
 	@$(MAKE) --no-print-directory traces >$(TB_DIR)/traces.log 2>&1 || echo "traces: not built, see $(TB_DIR)/traces.log"
@@ -64,13 +75,7 @@ test-top: $(TB_BIN)
 	@grep -E '^(PASS|FAIL) ' $(TB_DIR)/results.txt | sort -k2 >$(TB_DIR)/summary.txt
 	@cat $(TB_DIR)/summary.txt
 	@grep -h '^MEASURE' $(TOP_TESTS:%=$(TB_DIR)/%.log) 2>/dev/null || true
-	@pass=$$(grep -c '^PASS ' $(TB_DIR)/summary.txt); \
-		known=0; for name in $(TOP_KNOWN_FAIL); do \
-			grep -qx "PASS $$name" $(TB_DIR)/summary.txt || { echo "XFAIL $$name (doc/known_issues.rst)"; known=$$((known + 1)); }; \
-		done; \
-		fail=$$(( $(words $(TOP_TESTS)) - pass - known )); \
-		echo "known failures kept out of the verdict: $$known"; \
-		echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+	@$(call tb_verdict,$(TB_DIR)/summary.txt,$(TOP_TESTS),$(TOP_KNOWN_FAIL))
 
 # memory-timing replay of one trace, with its MEASURE line
 $(TOP_TIMING:timing_%=test-timing-%): test-timing-%: $(TB_BIN)
@@ -83,10 +88,4 @@ timing-summary: $(TB_BIN)
 		>>$(TB_DIR)/timing.txt 2>&1 || true
 	@grep -E '^(PASS|FAIL) ' $(TB_DIR)/timing.txt | sort -k2
 	@grep -h '^MEASURE timing' $(TOP_TIMING:%=$(TB_DIR)/%.log) 2>/dev/null || true
-	@pass=$$(grep -c '^PASS ' $(TB_DIR)/timing.txt); \
-		known=0; for name in $(TIMING_KNOWN_FAIL); do \
-			grep -qx "PASS $$name" $(TB_DIR)/timing.txt || { echo "XFAIL $$name (doc/known_issues.rst)"; known=$$((known + 1)); }; \
-		done; \
-		fail=$$(( $(words $(TOP_TIMING)) - pass - known )); \
-		echo "known failures kept out of the verdict: $$known"; \
-		echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+	@$(call tb_verdict,$(TB_DIR)/timing.txt,$(TOP_TIMING),$(TIMING_KNOWN_FAIL))
