@@ -193,6 +193,15 @@ module mpf_chase_engine (
   assign s_ready = value_ready;
 
   // pipeline valids
+  // link bit, table index and slot
+  reg [`MPF_PF_ID_W-1:0] emit_pf_id;
+  always @* begin
+    emit_pf_id = {`MPF_PF_ID_W{1'b0}};
+    emit_pf_id[`MPF_PF_ID_LINK_BIT] = 1'b1;
+    emit_pf_id[`MPF_LINK_SLOT_W+:`MPF_LINK_IDX_W] = emit_index_reg;
+    emit_pf_id[0+:`MPF_LINK_SLOT_W] = emit_slot;
+  end
+
   always @(posedge clk) begin
     if (!rst_n | ctx_switch) begin
       value_valid_reg <= 1'b0;
@@ -258,7 +267,7 @@ module mpf_chase_engine (
     if (emit) begin
       cand_va_reg    <= emit_va_reg[emit_slot];
       cand_va_ok_reg <= emit_ok_reg[emit_slot];
-      cand_pf_id_reg <= {1'b1, emit_index_reg, emit_slot};
+      cand_pf_id_reg <= emit_pf_id;
       cand_gen_reg   <= emit_gen_reg;
     end
   end

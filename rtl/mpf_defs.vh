@@ -2,6 +2,7 @@
 `define MPF_DEFS_VH
 
 // storage
+// MPF_SMALL selects the reduced table sizes of the layout and the proofs
 `define MPF_RAM_FLOP_MAX_BITS 4096
 
 // retire group
@@ -41,11 +42,6 @@
 `define MPF_TLB_ID_W 1
 
 // link table
-`define MPF_LINK_ENTRIES 512
-`define MPF_LINK_BANK_ENTRIES 256
-`define MPF_LINK_IDX_W 9
-`define MPF_LINK_BANK_IDX_W 8
-`define MPF_LINK_TAG_W 7
 `define MPF_LINK_SLOTS 4
 `define MPF_LINK_SLOT_W 2
 `define MPF_ALPHAS 4
@@ -55,24 +51,46 @@
 `define MPF_K_W 5
 `define MPF_K_MAX 16
 `define MPF_OB_ENTRIES 16
+`ifdef MPF_SMALL
+`define MPF_LINK_ENTRIES 8
+`define MPF_LINK_BANK_ENTRIES 4
+`define MPF_LINK_IDX_W 3
+`define MPF_LINK_BANK_IDX_W 2
+`define MPF_LINK_TAG_W 13
+`define MPF_LINK_QUEUE_DEPTH 8
+`define MPF_LINK_QUEUE_PTR_W 3
+`define MPF_CSEL_ENTRIES 32
+`define MPF_CSEL_IDX_W 5
+`else
+`define MPF_LINK_ENTRIES 512
+`define MPF_LINK_BANK_ENTRIES 256
+`define MPF_LINK_IDX_W 9
+`define MPF_LINK_BANK_IDX_W 8
+`define MPF_LINK_TAG_W 7
 `define MPF_LINK_QUEUE_DEPTH 32
+`define MPF_LINK_QUEUE_PTR_W 5
 `define MPF_CSEL_ENTRIES 256
 `define MPF_CSEL_IDX_W 8
+`endif
 
 // stride table
-`define MPF_STRIDE_SETS 64
-`define MPF_STRIDE_SET_W 6
 `define MPF_STRIDE_WAYS 4
 `define MPF_STRIDE_WAY_W 2
-`define MPF_STRIDE_TAG_W 10
 `define MPF_STRIDE_LAST_W 48
 `define MPF_STRIDE_W 24
 `define MPF_D_W 5
 `define MPF_D_MAX 16
+`ifdef MPF_SMALL
+`define MPF_STRIDE_SETS 4
+`define MPF_STRIDE_SET_W 2
+`define MPF_STRIDE_TAG_W 14
+`else
+`define MPF_STRIDE_SETS 64
+`define MPF_STRIDE_SET_W 6
+`define MPF_STRIDE_TAG_W 10
+`endif
 
 // chain tracker
-`define MPF_CHASE_ENTRIES 32
-`define MPF_CHASE_IDX_W 5
 `define MPF_CHASE_GEN_W 3
 `define MPF_HOP_W 4
 `define MPF_HOP_MAX 8
@@ -84,26 +102,44 @@
 `define MPF_CHASE_HASH_W 16
 `define MPF_CHASE_LIFE_TICKS 64
 `define MPF_CHASE_LIFE_W 6
+`ifdef MPF_SMALL
+`define MPF_CHASE_ENTRIES 16
+`define MPF_CHASE_IDX_W 4
+`else
+`define MPF_CHASE_ENTRIES 32
+`define MPF_CHASE_IDX_W 5
+`endif
 
 // translation and request
-`define MPF_UTLB_ENTRIES 16
 `define MPF_WALKS 2
 `define MPF_MISSQ_DEPTH 4
 `define MPF_CAND_QUEUE_DEPTH 4
-`define MPF_FILTER_ENTRIES 64
-`define MPF_ORT_ENTRIES 16
 `define MPF_VBUF_ENTRIES 4
 `define MPF_VBUF_IDX_W 2
 `define MPF_OUTQ_DEPTH 2
+`define MPF_ORT_ENTRIES 16
+`ifdef MPF_SMALL
+`define MPF_UTLB_ENTRIES 4
+`define MPF_FILTER_ENTRIES 16
+`define MPF_FILTER_IDX_W 4
+`else
+`define MPF_UTLB_ENTRIES 16
+`define MPF_FILTER_ENTRIES 64
+`define MPF_FILTER_IDX_W 6
+`endif
 
 // accuracy monitor
-`define MPF_ACC_ENTRIES 64
 `define MPF_ACC_MIN_ISSUES 16
 `define MPF_ACC_EPOCH 512
 `define MPF_ACC_SETTLE 256
 `define MPF_ACC_LINK_THRESH_W 5
 `define MPF_ACC_THRESH_W 8
 `define MPF_ACC_REENABLE_W 20
+`ifdef MPF_SMALL
+`define MPF_ACC_ENTRIES 16
+`else
+`define MPF_ACC_ENTRIES 64
+`endif
 
 // request types
 `define MPF_REQ_TYPE_W 2

@@ -88,7 +88,7 @@ module mpf_link (
   localparam integer N = `MPF_OB_ENTRIES;
   localparam integer S = `MPF_LINK_SLOTS;
   localparam integer SEQ_W = 8;
-  localparam integer QPTR_W = 5;
+  localparam integer QPTR_W = `MPF_LINK_QUEUE_PTR_W;
   localparam integer CW = `MPF_CNT_INC_W;
 
   // queued op fields

@@ -62,6 +62,7 @@ module mpf_link_direct #(
 
   // one candidate per line, lowest slot first, none in the hop line
   reg [S-1:0] keep;
+  reg [PW-2:0] slot_id;
   reg [ITEM_W*S-1:0] item;
   always @(*) begin : p_keep
     integer s;
@@ -75,9 +76,10 @@ module mpf_link_direct #(
           keep[s] = 1'b0;
         end
       end
-      item[s*ITEM_W+:ITEM_W] = {
-        gen_reg, 1'b1, index_reg, s[`MPF_LINK_SLOT_W-1:0], va_ok_reg[s], va_reg[s*VW+:VW]
-      };
+      slot_id = {(PW - 1) {1'b0}};
+      slot_id[`MPF_LINK_SLOT_W+:`MPF_LINK_IDX_W] = index_reg;
+      slot_id[0+:`MPF_LINK_SLOT_W] = s[`MPF_LINK_SLOT_W-1:0];
+      item[s*ITEM_W+:ITEM_W] = {gen_reg, 1'b1, slot_id, va_ok_reg[s], va_reg[s*VW+:VW]};
     end
   end
 

@@ -94,6 +94,15 @@ module mpf_req (
     end
   endfunction
 
+  // read-table vector at owner width
+  function automatic [OWNERS-1:0] widen_ort;
+    input [ORTS-1:0] vector;
+    begin
+      widen_ort = {OWNERS{1'b0}};
+      widen_ort[ORTS-1:0] = vector;
+    end
+  endfunction
+
   // index of a one-hot vector
   function automatic [OWNER_W-1:0] encode;
     input [OWNERS-1:0] onehot;
@@ -209,9 +218,9 @@ module mpf_req (
   // one-hot picks
   wire [OWNERS-1:0] xreq_vbuf_pick_all = lowest({{(OWNERS - VBUFS) {1'b0}}, xreq_vbuf_match});
   wire [OWNERS-1:0] lread_vbuf_pick_all = lowest({{(OWNERS - VBUFS) {1'b0}}, lread_vbuf_match});
-  wire [OWNERS-1:0] xreq_ort_pick_all = lowest({{(OWNERS - ORTS) {1'b0}}, xreq_ort_match});
-  wire [OWNERS-1:0] lread_ort_pick_all = lowest({{(OWNERS - ORTS) {1'b0}}, lread_ort_match});
-  wire [OWNERS-1:0] ort_alloc_pick_all = lowest({{(OWNERS - ORTS) {1'b0}}, ~ort_valid_reg});
+  wire [OWNERS-1:0] xreq_ort_pick_all = lowest(widen_ort(xreq_ort_match));
+  wire [OWNERS-1:0] lread_ort_pick_all = lowest(widen_ort(lread_ort_match));
+  wire [OWNERS-1:0] ort_alloc_pick_all = lowest(widen_ort(~ort_valid_reg));
   wire [VBUFS-1:0] xreq_vbuf_pick = xreq_vbuf_pick_all[VBUFS-1:0];
   wire [VBUFS-1:0] lread_vbuf_pick = lread_vbuf_pick_all[VBUFS-1:0];
   wire [VBUF_W-1:0] xreq_vbuf_index = encode(xreq_vbuf_pick_all) [VBUF_W-1:0];

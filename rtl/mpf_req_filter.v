@@ -11,7 +11,7 @@ module mpf_req_filter (
     input wire [`MPF_PA_LINE_W-1:0] insert_line
 );
 
-  localparam integer PTR_W = 6;
+  localparam integer PTR_W = `MPF_FILTER_IDX_W;
 
   reg [`MPF_FILTER_ENTRIES-1:0] valid_reg;
   reg [     `MPF_PA_LINE_W-1:0] line_reg  [0:`MPF_FILTER_ENTRIES-1];

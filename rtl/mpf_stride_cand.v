@@ -201,6 +201,8 @@ module mpf_stride_cand #(
 
   assign fifo_pop = (fifo_count_reg != {FIFO_COUNT_W{1'b0}});
 
+  reg [PF_ID_W-1:0] entry_id;
+
   always @* begin : p_fifo_space
     integer i;
 
@@ -208,15 +210,10 @@ module mpf_stride_cand #(
     push_count = {FIFO_COUNT_W{1'b0}};
     drop_count = 2'd0;
     for (i = 0; i < LANES; i = i + 1) begin
-      item[i] = {
-        c3_va_reg[i*VA_W+:VA_W],
-        c3_ok_reg[i],
-        1'b0,
-        3'b000,
-        c3_set_reg[i*SET_W+:SET_W],
-        c3_way_reg[i*WAY_W+:WAY_W],
-        c3_gen_reg[i*GEN_W+:GEN_W]
-      };
+      entry_id = {PF_ID_W{1'b0}};
+      entry_id[0+:WAY_W] = c3_way_reg[i*WAY_W+:WAY_W];
+      entry_id[WAY_W+:SET_W] = c3_set_reg[i*SET_W+:SET_W];
+      item[i] = {c3_va_reg[i*VA_W+:VA_W], c3_ok_reg[i], entry_id, c3_gen_reg[i*GEN_W+:GEN_W]};
       push_ptr[i] = fifo_tail_reg + push_count[FIFO_PTR_W-1:0];
       push[i] = emit[i] && (push_count < fifo_space);
       if (push[i]) begin

@@ -1,16 +1,16 @@
 `include "mpf_defs.vh"
 
 module mpf_link_checker #(
-    parameter integer ENTRY_W = 955,
-    parameter integer E_SLOTS = 87,
-    parameter integer SLOT_W  = 217
+    parameter integer SLOT_W  = 217,
+    parameter integer E_SLOTS = 80 + `MPF_LINK_TAG_W,
+    parameter integer ENTRY_W = E_SLOTS + `MPF_LINK_SLOTS * SLOT_W
 ) (
     input wire clk,
     input wire rst_n,
     input wire [`MPF_GEN_W-1:0] ctx_gen,
 
-    input wire [5:0] queue_count_0,
-    input wire [5:0] queue_count_1,
+    input wire [`MPF_LINK_QUEUE_PTR_W:0] queue_count_0,
+    input wire [`MPF_LINK_QUEUE_PTR_W:0] queue_count_1,
     input wire [1:0] queue_pop,
     input wire [1:0] queue_head_valid,
     input wire [1:0] queue_push_0,

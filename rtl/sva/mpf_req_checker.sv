@@ -68,7 +68,7 @@ module mpf_req_checker (
   // shadow of the filter window
   logic [`MPF_PA_LINE_W-1:0] window_line[`MPF_FILTER_ENTRIES];
   logic [`MPF_FILTER_ENTRIES-1:0] window_valid;
-  logic [5:0] window_ptr;
+  logic [`MPF_FILTER_IDX_W-1:0] window_ptr;
   logic window_hit;
 
   always_comb begin
