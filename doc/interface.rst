@@ -715,6 +715,10 @@ Prefetch identifier
      - 0
      - 0
 
+The reduced configuration of the layout (``MPF_SMALL``, ``synthesis.rst``)
+has a narrower ``set`` and ``index``. Their fields keep the same low bit
+and the bits above them are 0.
+
 Accuracy monitor
 ----------------
 
