@@ -1,5 +1,6 @@
 ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/link
+NPROC ?= $(shell nproc)
 RTL   := $(ROOT)/rtl
 SRCS  := $(RTL)/mpf_link.v $(RTL)/mpf_link_bank.v $(RTL)/mpf_link_ob.v \
          $(RTL)/mpf_link_queue.v $(RTL)/mpf_link_update.v $(RTL)/mpf_link_direct.v \
@@ -14,7 +15,7 @@ build: $(BUILD)/obj/Vmpf_link
 
 $(BUILD)/obj/Vmpf_link: $(SRCS) tb_link.cpp link_ref.h
 	mkdir -p $(BUILD)/obj
-	verilator --cc --exe --build -j 8 --assert --x-initial unique --x-assign unique \
+	verilator --cc --exe --build -j $(NPROC) --assert --x-initial unique --x-assign unique \
 	  -Wno-fatal -Wno-lint -Wno-style -I$(RTL) --top-module mpf_link \
 	  -CFLAGS "-O1 -std=c++17" -Mdir $(BUILD)/obj $(SRCS) $(abspath tb_link.cpp)
 

@@ -566,6 +566,85 @@ static int test_slot_replace(Bench &bench) {
   return c.fails;
 }
 
+// A known consumer whose slot has the lowest best Q meets a new consumer in one op, with every
+// slot valid. The new consumer must take another slot.
+static int test_slot_keep(Bench &bench) {
+  Check c{"matched slot kept against a new consumer"};
+  Config cfg = base_config();
+  bench.reset(cfg);
+  Model m;
+  m.cfg = cfg;
+  Program p;
+  const uint16_t known = 0x4562;
+  const uint16_t steady[3] = {0x78a0, 0x2cd4, 0x6e12};
+  const uint16_t newcomer = 0x5b36;
+  auto v = [](int i) { return uint64_t(0x70000 + 0x200 * i); };
+  auto steady_va = [&](int i, int k) { return v(i) + 0x1000 * (k + 1); };
+  const uint64_t known_beta = 0x48;
+  uint16_t s;
+
+  // the first op allocates the entry, the known consumer then takes slot 0 once, and the others
+  // fill one slot per op and train to Q = 3
+  s = p.producer(P, 0x100, v(0));
+  p.cycle();
+  p.consumer(steady[0], steady_va(0, 0), P, s);
+  p.gap(2);
+  s = p.producer(P, 0x108, v(1));
+  p.cycle();
+  p.consumer(known, v(1) + known_beta, P, s);
+  p.gap(2);
+  for (int i = 2; i < 12; i++) {
+    s = p.producer(P, 0x100 + 8 * i, v(i));
+    p.cycle();
+    for (int k = 0; k < 3; k++) p.consumer(steady[k], steady_va(i, k), P, s);
+    p.gap(2);
+  }
+
+  // the known consumer repeats its beta beside a new consumer
+  const int meet = 12;
+  s = p.producer(P, 0x100 + 8 * meet, v(meet));
+  p.cycle();
+  p.consumer(known, v(meet) + known_beta, P, s);
+  p.consumer(newcomer, v(meet) + 0x8000, P, s);
+  p.gap(2);
+
+  // the known consumer goes on until it predicts
+  for (int i = meet + 1; i < meet + 5; i++) {
+    s = p.producer(P, 0x100 + 8 * i, v(i));
+    p.cycle();
+    p.consumer(known, v(i) + known_beta, P, s);
+    p.gap(2);
+  }
+  s = p.producer(P, 0x100 + 8 * (meet + 5), v(meet + 5));
+  p.gap(4);
+
+  feed(m, p);
+  bench.run(p);
+  compare(c, bench, m);
+
+  // the premise, from the reference: slot 0 still holds the known consumer
+  const Entry &e = m.entry[P & 511];
+  c.expect(e.slot[0].valid && e.slot[0].hash == known, "reference lost the known consumer",
+           e.slot[0].hash, known);
+  bool slot1_new = e.slot[1].valid && e.slot[1].hash == newcomer;
+  c.expect(slot1_new, "reference did not place the new consumer in slot 1", e.slot[1].hash,
+           newcomer);
+
+  // the known consumer's late instances are predicted by the RTL
+  int known_hits = 0;
+  for (int i = meet + 3; i <= meet + 5; i++)
+    for (auto &x : bench.got[1].cand)
+      if (x.va == v(i) + known_beta && x.pf_id == (0x800 | (P & 511) << 2)) known_hits++;
+  int known_exp = 0;
+  for (int i = meet + 3; i <= meet + 5; i++)
+    for (auto &x : m.out[1].cand)
+      if (x.va == v(i) + known_beta && x.pf_id == (0x800 | (P & 511) << 2)) known_exp++;
+  c.expect(known_exp > 0, "reference has no prediction of the known consumer", known_exp, 1);
+  c.expect(known_hits == known_exp, "predictions of the known consumer from slot 0", known_hits,
+           known_exp);
+  return c.fails;
+}
+
 static int test_back_to_back(Bench &bench) {
   Check c{"same-entry back-to-back ops"};
   Config cfg = base_config();
@@ -1084,7 +1163,8 @@ int main(int argc, char **argv) {
   std::vector<Test> tests = {
       {"stamp_pairing", test_pairing},   {"beta48", test_beta48},
       {"back_to_back", test_back_to_back}, {"line_merge", test_line_merge},
-      {"slot_replace", test_slot_replace}, {"self_loop", test_self_loop},
+      {"slot_replace", test_slot_replace}, {"slot_keep", test_slot_keep},
+      {"self_loop", test_self_loop},
       {"hysteresis", test_hysteresis},   {"flip", test_flip},
       {"flip_overflow", test_flip_overflow},
       {"runahead", test_runahead},       {"hop", test_hop},
