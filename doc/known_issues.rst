@@ -36,13 +36,6 @@ Sign-off
      - ``make pnr`` is written and has not been run, so no routed, hold or
        fast-corner figure exists, and the netlist has not been simulated
        from X.
-   * - Mutant ``m39`` survives
-     - ``m39`` (``taken`` in ``mpf_link_update`` never set) survives
-       ``test-unit-link``. With it, a consumer slot matched by one
-       observation of an op can be chosen as the victim for a new consumer
-       of the same op, so it is a real fault, but no unit case applies a
-       known and an unknown consumer in one op with every slot valid. It is
-       kept out of the mutant verdict by name.
    * - Mutant equivalence proofs
      - Only ``m14`` is proved equivalent (eqy on ``mpf_link_update``). The
        waived row ``m24`` rests on the written argument in the table.

@@ -515,6 +515,11 @@ with ``N passed, N failed``.
    * - slot_replace
      - A fifth consumer replaces the slot with the lowest best ``Q`` and the
        confident consumers keep predicting
+   * - slot_keep
+     - With every slot valid, a known consumer whose slot has the lowest
+       best ``Q`` and a new consumer are applied in one op. The reference
+       keeps the known consumer in slot 0 and places the new one in slot 1,
+       and the known consumer's later predictions match it
    * - self_loop
      - 85 self-link ops at 1.33 per cycle into one bank without a drop; 240
        ops drop within 4 of a queue count
@@ -547,4 +552,4 @@ with ``N passed, N failed``.
 
 The reference does not model cycles, so apart from ``ob_expire`` the cases
 keep the OB below 16 live observations and, except where stated, the bank
-queues short. All 14 cases pass on this version, with the checker bound.
+queues short. All 15 cases pass on this version, with the checker bound.
