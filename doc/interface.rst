@@ -741,9 +741,15 @@ A context switch (``s_ctx_switch``) starts a new context generation. Lanes
 retiring in the same cycle as the event belong to the new context. The block
 then:
 
-* clears the dependence table, the observation buffer, the op queues, every
-  chase entry, every candidate queue, the miss queue, the micro-TLB and the
-  value buffer,
+* clears the dependence table, every chase entry, every candidate queue, the
+  miss queue, the micro-TLB and the value buffer,
+* lets the link ops of the old generation that are queued or in the link
+  pipeline drain. They train the link table against the observations their
+  records saw, as they would have without the switch, and each direct
+  candidate they form is dropped and counted (``DROP_STALE``). Ops of the
+  new generation see no observation made before the switch. An old
+  observation is still lost when the buffer is full before its op drains, or
+  when a second switch comes first (``link.rst``),
 * drops items of the old generation still in pipelines where they are
   checked (``DROP_STALE``). A value read of the old generation gets no
   notice, since its chase entry is cleared by the same switch,

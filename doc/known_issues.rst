@@ -69,12 +69,6 @@ Design
        allocation when one entry is free, and counts one end reason per
        chase, but ``chase.rst`` does not yet state these rules in those words
        and no assertion checks them.
-   * - ``drop_stale`` fails
-     - ``mpf_link`` clears its op queues and candidate buffers at a context
-       switch without a count, so 69 direct candidates of ops retired just
-       before the 24 switches of the test are neither issued nor counted,
-       against the rule that every candidate that does not issue is counted
-       once (``test-top-drop_stale``).
    * - ``kernel_spmv8_rows`` overflows the observation buffer
      - Every ``col_idx`` and ``val`` load of a row is a consumer of
        ``row_ptr[i]``, so 16 observations wait for the next row's op beside

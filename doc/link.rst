@@ -31,7 +31,8 @@ a 16-entry observation buffer (OB) until that op.
    * - ``mpf_link_update``
      - Compare and update of the four slots, slot choice and predictions
    * - ``mpf_link_direct``
-     - Line merge and the direct candidate buffer of one bank
+     - Line merge, the direct candidate buffer of one bank and its count of
+       candidates of an old generation
    * - ``mpf_link_count``
      - Carries event counts above 7 per cycle over to later cycles
    * - ``mpf_link_add``
@@ -128,6 +129,14 @@ An op sees only observations made by records older than its own record: those
 of earlier retire groups and of older lanes of its own group. This holds also
 for an op that waited in the queue. A replacement moves the observation to the
 replacing record, so an older op that is still queued no longer sees it.
+
+A context switch marks every entry stale, including those written in the
+switch cycle by the records of the old generation. A stale entry is seen only
+by ops of an old generation, so the ops that drain across the switch apply
+and purge their observations as before, while ops of the new generation and
+the producer test of new records ignore it. A stale entry is never replaced,
+gives way without a count when an observation needs its place (stale entries
+are always the oldest), and is freed at the next switch.
 
 Op rules
 ~~~~~~~~
@@ -295,8 +304,8 @@ The subtraction in cycle 2 uses the forwarded last value, which is the
 previous record's value, so it stays outside the compare-and-update loop. The
 loop itself runs from the write-back register through the 2:1 forward
 multiplexer, slot match, slot choice, beta compare and ``Q`` update, back into
-the write-back register. An op that is killed, or that belongs to an old
-generation when it enters cycle 2, never writes and is never forwarded.
+the write-back register. An op that is killed never writes and is never
+forwarded. An op of an old generation writes and forwards like any other.
 
 OB candidate selection runs in cycle 2 on the registered OB state, and the
 entries used or purged are freed at the end of that cycle, so a back-to-back
@@ -341,19 +350,27 @@ the 64 cycles for which the 8-bit group order of the OB is exact.
 Context switch and reset
 ------------------------
 
-On ``ctx_switch`` the OB, the registered observations of the previous group,
-both bank queues, the verdict routing, ops in cycle 2, the candidate stages
-and buffers, and the allocation, probe and notice registers are cleared. An
-op in cycle 3 finishes its table write. Records of the switch cycle carry the
-new generation and proceed. Direct candidates, allocations and probes are
-also gated by ``gen == ctx_gen`` at the output. The table, its valid, pending
-and proven flags and the flip queue are kept.
+A context switch does not stop the link ops already made. Records of the old
+generation, including those registered in the switch cycle, still become ops.
+The bank queues and the verdict routing are kept, and every op runs through
+the table as it would have without the switch, so the table is trained as if
+the switch had come after the last of them. Records of the switch cycle
+carry the new generation and never overtake the old ops of their bank.
 
-No op is ever pushed into a bank queue in the cycle of ``ctx_switch``. The
-producer test treats every registered record as stale in that cycle, so the
-queue's rule that a push made while it clears is discarded never loses an op.
-The bound checker asserts that no push arrives in a clear cycle
-(``a_queue_no_push_in_clear``).
+Each direct candidate of an op of an old generation is counted as
+``DROP_STALE`` after the line merge and goes no further. The candidate buffer
+is cleared at the switch and each candidate in it is counted the same way.
+Allocations and probes of an old generation are discarded without a count,
+because the switch also clears every chase entry. Run-ahead notices and
+chain-select flips of draining ops are sent, since the stride table and the
+chain-select bits are kept. How the observation buffer serves the draining
+ops is described under `Observation buffer`_.
+
+Two cases train differently. An op more than one switch old finds its
+observations freed by the second switch and applies nothing. The drain takes
+at most about 35 cycles (the queue depth and the pipeline), so this needs two
+switches that close. A stale observation also gives way to a new one when
+the buffer is full, so an old op still queued then no longer finds it.
 
 Reset clears every valid flag, the queues, the OB, the pending and proven
 arrays and the pipeline valids. The table RAM is not cleared, because its
@@ -384,10 +401,13 @@ Event counts
    * - ``DROP_FLIP``
      - Chain-select flip lost to a full flip queue (up to 4 per bank and
        cycle)
+   * - ``DROP_STALE``
+     - Direct candidate of an op of an old generation, and candidate in the
+       buffer cleared by a switch (up to 8 per bank and cycle)
 
 Counts above 7 in one cycle are carried over and reported in later cycles, so
-the totals are exact. ``OBS_RECOGNIZED``, ``DROP_QUEUE_DIRECT`` and
-``DROP_FLIP`` leave one cycle after their event and ``DROP_OB_PURGE`` two
+the totals are exact. ``OBS_RECOGNIZED``, ``DROP_QUEUE_DIRECT``,
+``DROP_FLIP`` and ``DROP_STALE`` leave one cycle after their event and ``DROP_OB_PURGE`` two
 cycles after the op's second stage, because their increments are registered
 to keep the counting off the stage paths.
 
@@ -459,7 +479,10 @@ the path still misses by 81 ps. The inputs ``ctx_gen`` (-248 ps) and
 ``ctx_switch`` (-191 ps) reach the same registers through the staged
 observation's valid bit, and ``ctx_gen`` also reaches the outputs through the
 generation checks (-45 ps against the 500 ps input and output delays). These
-misses are listed in ``known_issues.rst``.
+misses are listed in ``known_issues.rst``. Since the old-generation ops
+drain, the staged observation's valid bit no longer depends on ``ctx_gen``
+or ``ctx_switch``, and the stale test of the observation buffer reads
+registers only. This version has not been synthesized.
 
 Technology mapping of the flattened unit did not finish. The ABC input of
 the previous version held 414,279 AND nodes at 210 levels, with 30,238
@@ -486,8 +509,9 @@ event counts with a reference model written from this document
 (``link_ref.h``), which handles records one at a time in program order. The
 checker ``rtl/sva/mpf_link_checker.sv`` is bound in and asserts queue bounds,
 one op per bank and cycle, forwarding source, the marker rule, generation of
-outgoing candidates and allocations, the OB age order, and that no op is
-pushed in a clear cycle. Every case also requires the ``DROP_FLIP`` total to
+outgoing candidates and allocations, the OB age order, that stale OB entries
+are older than all others, and that a push is lost only to a full queue.
+Every case also requires the ``DROP_FLIP`` total to
 equal the reference flips that did not leave the bank.
 
 Run it with ``make -C dv/unit/link``. It prints one line per case and ends
@@ -540,6 +564,13 @@ with ``N passed, N failed``.
        nothing in the hop line
    * - context_switch
      - Nothing leaves after a switch from records before it
+   * - switch_drain
+     - A switch while producer ops wait behind a self-link burst, one of
+       them with a changed consumer address in the buffer, and one
+       observation of the last old instance left behind. Old candidates that
+       leave are the reference's in order, ``DROP_STALE`` equals the rest,
+       and the new context's candidates and the counts equal a reference
+       that drops the observations at the switch
    * - random
      - 2,500 producer instances of five producers, seed 20261, with dropped
        records, late consumers, FP consumers, noise and betas near
@@ -552,4 +583,4 @@ with ``N passed, N failed``.
 
 The reference does not model cycles, so apart from ``ob_expire`` the cases
 keep the OB below 16 live observations and, except where stated, the bank
-queues short. All 15 cases pass on this version, with the checker bound.
+queues short. All 16 cases pass on this version, with the checker bound.

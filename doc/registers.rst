@@ -353,7 +353,7 @@ a feedback event in cycle ``t`` is seen from cycle ``t + 3``. Reset and
    * - 10
      - ``0x128``
      - ``DROP_STALE``
-     - mpf_chase, mpf_xlat, mpf_req
+     - mpf_link, mpf_chase, mpf_xlat, mpf_req
      - Each item dropped for an old context generation.
    * - 11
      - ``0x12c``

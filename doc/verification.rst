@@ -774,8 +774,7 @@ listed.
        those plus the eight allowed stride candidates
    * - ``DROP_STALE``
      - ``drop_stale``
-     - In the sum of counted drops equal to the missing candidates (fails,
-       see ``known_issues.rst``)
+     - In the sum of counted drops equal to the missing candidates
    * - ``DROP_DISABLED``, ``DROP_XLAT_OFF``, ``DROP_NONCANON``,
        ``DROP_NULL``, ``DROP_FAULT``, ``DROP_PERM``
      - ``drop_addr``

@@ -154,23 +154,23 @@ module mpf_link (
     r_obs_stamp_reg <= s_rec_obs_stamp;
   end
 
-  // own observations travel with the op, the rest go to the buffer
-  reg [L-1:0] r_live;
+  // own observations travel with the op, the rest go to the buffer; records of
+  // an old generation still make ops, which drain and count their candidates stale
   reg [L-1:0] r_self;
   reg [L-1:0] stg_valid;
-  always @(*) begin : p_r_live
+  always @(*) begin : p_r_self
     integer l;
 
     for (l = 0; l < L; l = l + 1) begin
-      r_live[l] = r_valid_reg[l] && r_gen_reg[l*GW+:GW] == ctx_gen && !ctx_switch;
       r_self[l] = r_obs_valid_reg[l] && r_obs_hash_reg[l*HW+:HW] == r_hash_reg[l*HW+:HW];
-      stg_valid[l] = r_live[l] && r_obs_valid_reg[l] && !r_self[l];
+      stg_valid[l] = r_valid_reg[l] && r_obs_valid_reg[l] && !r_self[l];
     end
   end
 
   // observation buffer
   wire [      L-1:0] look_has;
   wire [      L-1:0] ob_op_valid;
+  wire [      L-1:0] ob_op_current;
   wire [   L*HW-1:0] ob_op_hash;
   wire [L*SEQ_W-1:0] ob_op_seq;
   wire [      L-1:0] ob_op_lane;
@@ -188,7 +188,7 @@ module mpf_link (
   ) u_ob (
       .clk           (clk),
       .rst_n         (rst_n),
-      .clear         (ctx_switch),
+      .ctx_switch    (ctx_switch),
       .seq           (seq_reg),
       .stg_valid     (stg_valid),
       .stg_prod_hash (r_obs_hash_reg),
@@ -199,6 +199,7 @@ module mpf_link (
       .look_hash     (r_hash_reg),
       .look_has      (look_has),
       .op_valid      (ob_op_valid),
+      .op_current    (ob_op_current),
       .op_hash       (ob_op_hash),
       .op_seq        (ob_op_seq),
       .op_lane       (ob_op_lane),
@@ -224,7 +225,7 @@ module mpf_link (
     for (l = 0; l < L; l = l + 1) begin
       r_bank[l] = r_hash_reg[l*HW];
       r_index[l] = r_hash_reg[l*HW+:`MPF_LINK_IDX_W];
-      is_op[l] = r_live[l] && r_int_reg[l] &&
+      is_op[l] = r_valid_reg[l] && r_int_reg[l] &&
           (entry_valid[r_bank[l]][r_hash_reg[l*HW+1+:`MPF_LINK_BANK_IDX_W]] ||
            producer_reg[r_index[l]] || look_has[l] || r_self[l]);
     end
@@ -296,7 +297,7 @@ module mpf_link (
   always @(posedge clk) begin : p_vdest_valid
     integer lane;
 
-    if (!rst_n || ctx_switch) begin
+    if (!rst_n) begin
       vdest_valid_reg <= {L{1'b0}};
     end else begin
       for (lane = 0; lane < L; lane = lane + 1) begin
@@ -319,7 +320,7 @@ module mpf_link (
     integer b;
 
     for (b = 0; b < L; b = b + 1) begin
-      q_pop[b] = q_head_valid[b] && !ctx_switch;
+      q_pop[b] = q_head_valid[b];
       head_verdict[b] = q_head_verdict[b];
       q_vd_write[b] = 2'b00;
       q_vd_slot[b] = {(2 * QPTR_W) {1'b0}};
@@ -417,6 +418,7 @@ module mpf_link (
   wire [ 3*L-1:0] cnt_recognized;
   wire [ 3*L-1:0] cnt_direct_drop;
   wire [ 3*L-1:0] cnt_flip_drop;
+  wire [ 4*L-1:0] cnt_stale;
   wire [   L-1:0] flip_valid;
   wire [L*`MPF_CSEL_IDX_W-1:0] flip_index;
 
@@ -431,7 +433,7 @@ module mpf_link (
       ) u_queue (
           .clk          (clk),
           .rst_n        (rst_n),
-          .clear        (ctx_switch),
+          .clear        (1'b0),
           .push_valid   (q_push_valid[g]),
           .push_data    (q_push_data[g]),
           .push_accept  (q_push_accept[g]),
@@ -480,6 +482,7 @@ module mpf_link (
           .s_verdict_conf      (s_verdict_conf),
           .s_verdict_stride    (s_verdict_stride),
           .ob_op_valid         (ob_op_valid[g]),
+          .ob_op_current       (ob_op_current[g]),
           .ob_op_hash          (ob_op_hash[g*HW+:HW]),
           .ob_op_seq           (ob_op_seq[g*SEQ_W+:SEQ_W]),
           .ob_op_lane          (ob_op_lane[g]),
@@ -526,7 +529,8 @@ module mpf_link (
           .cnt_recognized      (cnt_recognized[g*3+:3]),
           .cnt_allocated       (cnt_allocated[g]),
           .cnt_direct_drop     (cnt_direct_drop[g*3+:3]),
-          .cnt_flip_drop       (cnt_flip_drop[g*3+:3])
+          .cnt_flip_drop       (cnt_flip_drop[g*3+:3]),
+          .cnt_stale           (cnt_stale[g*4+:4])
       );
     end
   endgenerate
@@ -554,10 +558,12 @@ module mpf_link (
   wire [7:0] recognized_inc = {5'd0, cnt_recognized[0+:3]} + {5'd0, cnt_recognized[3+:3]};
   wire [7:0] direct_inc = {5'd0, cnt_direct_drop[0+:3]} + {5'd0, cnt_direct_drop[3+:3]};
   wire [7:0] flip_inc = {5'd0, cnt_flip_drop[0+:3]} + {5'd0, cnt_flip_drop[3+:3]};
+  wire [7:0] stale_inc = {4'd0, cnt_stale[0+:4]} + {4'd0, cnt_stale[4+:4]};
   wire [CW-1:0] purge_out;
   wire [CW-1:0] recognized_out;
   wire [CW-1:0] direct_out;
   wire [CW-1:0] flip_out;
+  wire [CW-1:0] stale_out;
 
   mpf_link_count u_cnt_purge (
       .clk  (clk),
@@ -587,6 +593,13 @@ module mpf_link (
       .out  (flip_out)
   );
 
+  mpf_link_count u_cnt_stale (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inc  (stale_inc),
+      .out  (stale_out)
+  );
+
   reg [`MPF_NUM_CNT*CW-1:0] cnt_inc;
   always @(*) begin
     cnt_inc = {(`MPF_NUM_CNT * CW) {1'b0}};
@@ -599,6 +612,7 @@ module mpf_link (
     };
     cnt_inc[`MPF_CNT_DROP_QUEUE_DIRECT*CW+:CW] = direct_out;
     cnt_inc[`MPF_CNT_DROP_FLIP*CW+:CW] = flip_out;
+    cnt_inc[`MPF_CNT_DROP_STALE*CW+:CW] = stale_out;
   end
   assign m_cnt_inc = cnt_inc;
 

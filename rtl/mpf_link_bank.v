@@ -41,6 +41,7 @@ module mpf_link_bank #(
 
     // observation buffer
     output wire                                    ob_op_valid,
+    output wire                                    ob_op_current,
     output wire [                 `MPF_HASH_W-1:0] ob_op_hash,
     output wire [                       SEQ_W-1:0] ob_op_seq,
     output wire                                    ob_op_lane,
@@ -98,7 +99,8 @@ module mpf_link_bank #(
     output wire [2:0] cnt_recognized,
     output wire       cnt_allocated,
     output wire [2:0] cnt_direct_drop,
-    output wire [2:0] cnt_flip_drop
+    output wire [2:0] cnt_flip_drop,
+    output wire [3:0] cnt_stale
 );
 
   localparam integer S = `MPF_LINK_SLOTS;
@@ -155,6 +157,7 @@ module mpf_link_bank #(
 
   // second stage registers
   reg s2_valid_reg;
+  reg s2_current_reg;
   reg s2_bypass_reg;
   reg [HW-1:0] s2_hash_reg;
   reg [VW-1:0] s2_va_reg;
@@ -216,7 +219,7 @@ module mpf_link_bank #(
   wire s3_renew = s3_hit_reg || s3_alloc;
 
   // second stage: entry header through forwarding
-  wire s2_op = s2_valid_reg && (!s2_bypass_reg || s2_keep) && s2_gen_reg == ctx_gen;
+  wire s2_op = s2_valid_reg && (!s2_bypass_reg || s2_keep);
   wire from_s3 = s3_op_reg && s3_index == s2_index;
   wire from_wb = wb_valid_reg && wb_index_reg == s2_index;
   reg [ENTRY_W-1:0] s2_entry;
@@ -249,9 +252,10 @@ module mpf_link_bank #(
   wire [TW-1:0] s2_self_stamp = s2_bypass_reg ? s2_bypass_self_stamp : s2_self_stamp_reg;
 
   assign ob_op_valid = s2_valid_reg;
-  assign ob_op_hash  = s2_hash_reg;
-  assign ob_op_seq   = s2_seq_reg;
-  assign ob_op_lane  = s2_lane_reg;
+  assign ob_op_current = s2_current_reg;
+  assign ob_op_hash = s2_hash_reg;
+  assign ob_op_seq = s2_seq_reg;
+  assign ob_op_lane = s2_lane_reg;
   assign ob_op_group = s2_bypass_reg;
 
   reg [S-1:0] obs_valid;
@@ -374,7 +378,10 @@ module mpf_link_bank #(
     end
   end
 
+  // the generation is compared a cycle early, so that the observation
+  // selection sees a register; a switch in between leaves no entry stale yet
   always @(posedge clk) begin
+    s2_current_reg        <= s1_gen == ctx_gen;
     s2_bypass_reg         <= s1_bypass;
     s2_hash_reg           <= s1_hash;
     s2_va_reg             <= s1_va;
@@ -624,12 +631,19 @@ module mpf_link_bank #(
       ahead_valid_reg <= 1'b0;
       alloc_valid_reg <= 1'b0;
       probe_valid_reg <= 1'b0;
-      ra_valid_reg    <= 1'b0;
     end else begin
       ahead_valid_reg <= runahead || hop || grant;
       alloc_valid_reg <= ahead_valid_reg;
       probe_valid_reg <= s3_op_reg && s3_hit_reg;
-      ra_valid_reg    <= stride_conf;
+    end
+  end
+
+  // notices of draining ops still reach the stride table, which a switch keeps
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ra_valid_reg <= 1'b0;
+    end else begin
+      ra_valid_reg <= stride_conf;
     end
   end
 
@@ -722,7 +736,8 @@ module mpf_link_bank #(
       .m_va_ok     (m_cand_va_ok),
       .m_pf_id     (m_cand_pf_id),
       .m_gen       (m_cand_gen),
-      .drop_count  (cnt_direct_drop)
+      .drop_count  (cnt_direct_drop),
+      .stale_count (cnt_stale)
   );
 
   // chain-select flips, one per cycle

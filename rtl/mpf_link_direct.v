@@ -23,7 +23,8 @@ module mpf_link_direct #(
     output wire [`MPF_PF_ID_W-1:0] m_pf_id,
     output wire [  `MPF_GEN_W-1:0] m_gen,
 
-    output reg [2:0] drop_count
+    output reg [2:0] drop_count,
+    output reg [3:0] stale_count
 );
 
   localparam integer S = `MPF_LINK_SLOTS;
@@ -40,11 +41,12 @@ module mpf_link_direct #(
   reg [S-1:0] va_ok_reg;
   reg [`MPF_LINK_IDX_W-1:0] index_reg;
   reg [GW-1:0] gen_reg;
+  reg current_reg;
   reg kill_reg;
   reg [LW-1:0] kill_line_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
       valid_reg <= {S{1'b0}};
     end else begin
       valid_reg <= in_valid;
@@ -56,6 +58,7 @@ module mpf_link_direct #(
     va_ok_reg     <= in_va_ok;
     index_reg     <= in_index;
     gen_reg       <= in_gen;
+    current_reg   <= in_gen == ctx_gen;
     kill_reg      <= in_kill;
     kill_line_reg <= in_kill_line;
   end
@@ -95,6 +98,20 @@ module mpf_link_direct #(
   reg bypass;
   reg [2:0] room;
 
+  // candidates of an old generation are counted here and go no further, and
+  // a switch counts the buffer it clears
+  wire stale = !current_reg || clear;
+  reg [S-1:0] live;
+  always @(*) begin : p_live
+    integer s;
+
+    live = keep & {S{!stale}};
+    stale_count = clear ? {1'b0, count_reg} : 4'd0;
+    for (s = 0; s < S; s = s + 1) begin
+      stale_count = stale_count + {3'd0, keep[s] && stale};
+    end
+  end
+
   always @(*) begin : p_bypass
     integer s;
 
@@ -106,7 +123,7 @@ module mpf_link_direct #(
     for (s = 0; s < S; s = s + 1) begin
       push[s] = 1'b0;
       push_ptr[s*2+:2] = tail_reg + pushes[1:0];
-      if (keep[s]) begin
+      if (live[s]) begin
         if (count_reg == 3'd0 && !bypass) begin
           bypass = 1'b1;
           first  = item[s*ITEM_W+:ITEM_W];

@@ -5,7 +5,7 @@ module mpf_link_ob #(
 ) (
     input wire clk,
     input wire rst_n,
-    input wire clear,
+    input wire ctx_switch,
     input wire [SEQ_W-1:0] seq,
 
     // registered observations of the group one cycle past its DT cycle
@@ -22,6 +22,7 @@ module mpf_link_ob #(
 
     // selection for the op in each bank's second stage
     input  wire [                             `MPF_REC_LANES-1:0] op_valid,
+    input  wire [                             `MPF_REC_LANES-1:0] op_current,
     input  wire [                 `MPF_REC_LANES*`MPF_HASH_W-1:0] op_hash,
     input  wire [                       `MPF_REC_LANES*SEQ_W-1:0] op_seq,
     input  wire [                             `MPF_REC_LANES-1:0] op_lane,
@@ -48,6 +49,7 @@ module mpf_link_ob #(
 
   reg [    N-1:0] valid_reg;
   reg [    N-1:0] old_reg;
+  reg [    N-1:0] stale_reg;
   reg [   HW-1:0] prod_hash_reg [0:N-1];
   reg [   TW-1:0] prod_stamp_reg[0:N-1];
   reg [   HW-1:0] cons_hash_reg [0:N-1];
@@ -67,7 +69,7 @@ module mpf_link_ob #(
     for (b = 0; b < L; b = b + 1) begin
       look_has_c[b] = 1'b0;
       for (i = 0; i < N; i = i + 1) begin
-        if (valid_reg[i] && prod_hash_reg[i] == look_hash[b*HW+:HW]) begin
+        if (valid_reg[i] && !stale_reg[i] && prod_hash_reg[i] == look_hash[b*HW+:HW]) begin
           look_has_c[b] = 1'b1;
         end
       end
@@ -111,8 +113,9 @@ module mpf_link_ob #(
     for (b = 0; b < L; b = b + 1) begin
       for (i = 0; i < N; i = i + 1) begin
         age = op_seq[b*SEQ_W+:SEQ_W] - seq_reg[i];
-        visible = old_reg[i] ||
-            (!age[SEQ_W-1] && !(age == {SEQ_W{1'b0}} && lane_reg[i] >= op_lane[b]));
+        visible = (old_reg[i] ||
+            (!age[SEQ_W-1] && !(age == {SEQ_W{1'b0}} && lane_reg[i] >= op_lane[b]))) &&
+            !(stale_reg[i] && op_current[b]);
         cand_c[b*C+i] = op_valid[b] && valid_reg[i] && visible &&
             prod_hash_reg[i] == op_hash[b*HW+:HW];
       end
@@ -193,7 +196,7 @@ module mpf_link_ob #(
 
     for (b = 0; b < L; b = b + 1) begin
       for (i = 0; i < N; i = i + 1) begin
-        replace_hit[b][i] = kept[i] && prod_hash_reg[i] == stg_prod_hash[b*HW+:HW] &&
+        replace_hit[b][i] = kept[i] && !stale_reg[i] && prod_hash_reg[i] == stg_prod_hash[b*HW+:HW] &&
             prod_stamp_reg[i] == stg_prod_stamp[b*TW+:TW] &&
             cons_hash_reg[i] == stg_cons_hash[b*HW+:HW];
       end
@@ -268,7 +271,16 @@ module mpf_link_ob #(
     end
   end
 
-  assign expire_count = {1'b0, expire[0]} + {1'b0, expire[1]};
+  // a stale entry gives way without a count, since the switch has already dropped it
+  reg [L-1:0] expire_counted;
+  always @(*) begin : p_expire_counted
+    integer b;
+
+    for (b = 0; b < L; b = b + 1) begin
+      expire_counted[b] = expire[b] && ((target[b] & stale_reg) == {N{1'b0}});
+    end
+  end
+  assign expire_count = {1'b0, expire_counted[0]} + {1'b0, expire_counted[1]};
 
   // flat copy of the age order
   // verilator lint_off UNUSEDSIGNAL // read only by the bound checker
@@ -286,6 +298,8 @@ module mpf_link_ob #(
   reg [N-1:0] valid_next;
   reg [N-1:0] older_next [0:N-1];
   reg [N-1:0] old_next;
+  reg [N-1:0] stale_next;
+  reg [N-1:0] retarget;
 
   always @(*) begin : p_insert
     integer i;
@@ -295,6 +309,8 @@ module mpf_link_ob #(
     j = 0;
     valid_next = kept;
     old_next = old_reg;
+    stale_next = stale_reg;
+    retarget = {N{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
       older_next[i] = older_reg[i];
     end
@@ -313,6 +329,8 @@ module mpf_link_ob #(
         if (target[b][i]) begin
           valid_next[i] = 1'b1;
           old_next[i]   = 1'b0;
+          stale_next[i] = 1'b0;
+          retarget[i]   = 1'b1;
           older_next[i] = {N{1'b0}};
           for (j = 0; j < N; j = j + 1) begin
             if (j != i) begin
@@ -324,13 +342,21 @@ module mpf_link_ob #(
     end
   end
 
+  // a switch frees the entries that an earlier switch left stale and marks the
+  // rest stale, so that ops of the old generation can still drain against them
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
       valid_reg <= {N{1'b0}};
       old_reg   <= {N{1'b0}};
+      stale_reg <= {N{1'b0}};
+    end else if (ctx_switch) begin
+      valid_reg <= valid_next & ~(stale_reg & ~retarget);
+      old_reg   <= old_next;
+      stale_reg <= {N{1'b1}};
     end else begin
       valid_reg <= valid_next;
       old_reg   <= old_next;
+      stale_reg <= stale_next;
     end
   end
 

@@ -15,7 +15,6 @@ module mpf_link_checker #(
     input wire [1:0] queue_head_valid,
     input wire [1:0] queue_push_0,
     input wire [1:0] queue_push_1,
-    input wire queue_clear,
     input wire [1:0] bypass,
 
     input wire [1:0] s3_op,
@@ -34,7 +33,11 @@ module mpf_link_checker #(
     input wire [`MPF_REC_LANES-1:0] m_alloc_valid,
     input wire [`MPF_REC_LANES*`MPF_GEN_W-1:0] m_alloc_gen,
 
+    input wire [1:0] queue_accept_0,
+    input wire [1:0] queue_accept_1,
+
     input wire [`MPF_OB_ENTRIES-1:0] ob_valid,
+    input wire [`MPF_OB_ENTRIES-1:0] ob_stale,
     input wire [`MPF_OB_ENTRIES*`MPF_OB_ENTRIES-1:0] ob_older
 );
 
@@ -85,6 +88,21 @@ module mpf_link_checker #(
     end
   endfunction
 
+  // entries left stale by a switch are older than every other entry, so the
+  // oldest entry is stale whenever one is
+  function automatic logic stale_oldest_ok(input logic [`MPF_OB_ENTRIES-1:0] valid,
+                                           input logic [`MPF_OB_ENTRIES-1:0] stale,
+                                           input logic [`MPF_OB_ENTRIES*`MPF_OB_ENTRIES-1:0] older);
+    stale_oldest_ok = 1'b1;
+    for (int i = 0; i < `MPF_OB_ENTRIES; i++) begin
+      for (int j = 0; j < `MPF_OB_ENTRIES; j++) begin
+        if (valid[i] && valid[j] && stale[i] && !stale[j] && !older[i*`MPF_OB_ENTRIES+j]) begin
+          stale_oldest_ok = 1'b0;
+        end
+      end
+    end
+  endfunction
+
   // bank queues
   a_queue_0_bound :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count_0 <= `MPF_LINK_QUEUE_DEPTH);
@@ -93,10 +111,15 @@ module mpf_link_checker #(
   a_queue_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) (queue_pop & ~queue_head_valid) == 2'b00);
 
-  // the queue discards a push made while it clears, so none may arrive then
-  a_queue_no_push_in_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_clear |->
-                   (queue_push_0 | queue_push_1) == 2'b00);
+  // the queues are never cleared, so a push is lost only when the queue is full
+  a_queue_0_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_push_0 != 2'b00 && queue_count_0 + 2 <= `MPF_LINK_QUEUE_DEPTH |->
+                   queue_accept_0 == queue_push_0);
+  a_queue_1_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_push_1 != 2'b00 && queue_count_1 + 2 <= `MPF_LINK_QUEUE_DEPTH |->
+                   queue_accept_1 == queue_push_1);
 
   // one table op per bank and cycle
   a_one_op :
@@ -142,6 +165,10 @@ module mpf_link_checker #(
   // observation buffer order
   a_ob_order :
   assert property (@(posedge clk) disable iff (!rst_n) age_ok(ob_valid, ob_older));
+  a_ob_stale_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_oldest_ok(
+      ob_valid, ob_stale, ob_older
+  ));
 
 endmodule
 
@@ -155,7 +182,6 @@ bind mpf_link mpf_link_checker u_link_checker (
     .queue_head_valid(q_head_valid),
     .queue_push_0(q_push_valid[0]),
     .queue_push_1(q_push_valid[1]),
-    .queue_clear(ctx_switch),
     .bypass(bypass),
     .s3_op({g_bank[1].u_bank.s3_op_reg, g_bank[0].u_bank.s3_op_reg}),
     .s3_forward({g_bank[1].u_bank.s3_forward_reg, g_bank[0].u_bank.s3_forward_reg}),
@@ -174,6 +200,9 @@ bind mpf_link mpf_link_checker u_link_checker (
     .m_cand_gen(m_cand_gen),
     .m_alloc_valid(m_alloc_valid),
     .m_alloc_gen(m_alloc_gen),
+    .queue_accept_0(q_push_accept[0]),
+    .queue_accept_1(q_push_accept[1]),
     .ob_valid(u_ob.valid_reg),
+    .ob_stale(u_ob.stale_reg),
     .ob_older(u_ob.older_flat)
 );

@@ -80,7 +80,7 @@ struct Outputs {
 
 struct Counts {
   uint64_t purge = 0, expire = 0, recognized = 0, allocated = 0, queue_drop = 0, direct_drop = 0,
-           flip_drop = 0;
+           flip_drop = 0, stale = 0;
 };
 
 struct Config {
@@ -132,6 +132,9 @@ class Model {
     if (kind == 1) proven[index] = false;
     if (kind == 2) proven[index] = true;
   }
+
+  // a context switch drops the waiting observations; the table and its flags stay
+  void context_switch() { ob.clear(); }
 
   void record(const Record &r) {
     bool self = r.obs_valid && r.obs_hash == r.hash;

@@ -121,6 +121,7 @@ class Bench {
  public:
   Vmpf_link *dut;
   Outputs got[2];
+  std::vector<int> got_cand_gen[2];
   Counts got_cnt;
   uint64_t now = 0;
   int gen = 0;
@@ -160,6 +161,8 @@ class Bench {
     dut->rst_n = 1;
     got[0] = Outputs();
     got[1] = Outputs();
+    got_cand_gen[0].clear();
+    got_cand_gen[1].clear();
     got_cnt = Counts();
     activity.clear();
     bad_gen = 0;
@@ -202,6 +205,7 @@ class Bench {
       if (get(dut->m_cand_valid, b, 1)) {
         got[b].cand.push_back({get(dut->m_cand_va, b * 64, 64), bool(get(dut->m_cand_va_ok, b, 1)),
                                uint16_t(get(dut->m_cand_pf_id, b * 12, 12))});
+        got_cand_gen[b].push_back(int(get(dut->m_cand_gen, b * 4, 4)));
         if (int(get(dut->m_cand_gen, b * 4, 4)) != gen) bad_gen++;
         any = 1;
       }
@@ -237,11 +241,11 @@ class Bench {
       }
       if (any) activity.push_back({now, b});
     }
-    uint64_t *f[7] = {&got_cnt.purge,      &got_cnt.expire,      &got_cnt.recognized,
+    uint64_t *f[8] = {&got_cnt.purge,      &got_cnt.expire,      &got_cnt.recognized,
                       &got_cnt.allocated,  &got_cnt.queue_drop,  &got_cnt.direct_drop,
-                      &got_cnt.flip_drop};
-    int idx[7] = {2, 1, 35, 36, 3, 8, 40};
-    for (int i = 0; i < 7; i++) *f[i] += get(dut->m_cnt_inc, idx[i] * 3, 3);
+                      &got_cnt.flip_drop,  &got_cnt.stale};
+    int idx[8] = {2, 1, 35, 36, 3, 8, 40, 10};
+    for (int i = 0; i < 8; i++) *f[i] += get(dut->m_cnt_inc, idx[i] * 3, 3);
   }
 
   // runs a program; switch_at names a cycle with a context switch
@@ -277,8 +281,9 @@ class Bench {
   }
 };
 
-static void feed(Model &m, const Program &p) {
+static void feed(Model &m, const Program &p, int switch_at = -1) {
   for (size_t t = 0; t < p.steps.size(); t++) {
+    if (int(t) == switch_at) m.context_switch();
     for (auto &e : p.events)
       if (e.cycle == int(t)) m.event(e.index, e.kind);
     for (int l = 0; l < 2; l++)
@@ -389,6 +394,7 @@ static void compare(Check &c, Bench &bench, Model &m, bool direct_drops = false,
   c.expect(bench.got_cnt.queue_drop == 0, "link queue drops", bench.got_cnt.queue_drop, 0);
   c.expect(bench.got_cnt.direct_drop == skipped, "direct buffer drops", bench.got_cnt.direct_drop,
            skipped);
+  c.expect(bench.got_cnt.stale == 0, "stale candidates without a switch", bench.got_cnt.stale, 0);
   c.expect(bench.bad_gen == 0, "outputs of an old generation", bench.bad_gen, 0);
 }
 
@@ -957,6 +963,123 @@ static int test_context_switch(Bench &bench) {
   return c.fails;
 }
 
+// Ops queued behind a self-link burst when the context switches. They drain, train against the
+// observations they saw before the switch, and every candidate they would have sent is counted
+// stale. Ops of the new context see none of the old observations.
+static int test_switch_drain(Bench &bench) {
+  Check c{"ops draining across a context switch"};
+  Config cfg = base_config();
+  bench.reset(cfg);
+  Model m;
+  m.cfg = cfg;
+  Program p;
+  uint64_t node = 0x400000;
+  uint16_t prev = 0;
+  bool walked = false;
+  auto hop = [&]() {
+    Record r;
+    r.hash = P;
+    r.va = node;
+    r.value = node + 0x40;
+    r.stamp = p.next_stamp();
+    r.obs_valid = walked;
+    r.obs_hash = P;
+    r.obs_stamp = prev;
+    prev = r.stamp;
+    walked = true;
+    node += 0x40;
+    p.add(r);
+  };
+  auto q_value = [](int i) { return uint64_t(0x90000 + 0x100 * i); };
+  int qi = 0;
+  uint16_t qs = 0;
+  auto q_instance = [&](bool consumers) {
+    qs = p.producer(Q, 0xa000 + 8 * qi, q_value(qi));
+    p.cycle();
+    if (consumers) {
+      p.consumer(C, q_value(qi) + 0x20, Q, qs);
+      p.consumer(D, 4 * q_value(qi) + 0x3000, Q, qs);
+    }
+    qi++;
+  };
+
+  // training at a gentle rate
+  for (int i = 0; i < 10; i++) {
+    hop();
+    p.gap(1);
+    q_instance(true);
+    p.gap(2);
+  }
+
+  // two self-link ops a cycle fill the bank queue, then Q with a changed consumer address
+  // waits behind them, and the switch comes while they drain
+  for (int i = 0; i < 8; i++) hop();
+  p.cycle();
+  q_instance(false);
+  p.cycle();
+  p.consumer(C, q_value(qi - 1) + 0x60, Q, qs);
+  p.consumer(D, 4 * q_value(qi - 1) + 0x3000, Q, qs);
+  for (int i = 0; i < 4; i++) hop();
+  q_instance(false);
+  p.consumer(C, q_value(qi - 1) + 0x60, Q, qs);
+  p.cycle();
+  int switch_at = int(p.steps.size());
+
+  // the new context: Q's next op must not see the observation left from the old one
+  hop();
+  p.gap(1);
+  for (int i = 0; i < 6; i++) {
+    q_instance(true);
+    p.gap(1);
+    hop();
+    p.gap(2);
+  }
+
+  feed(m, p, switch_at);
+  size_t old_count[2] = {0, 0};
+  {
+    Model before;
+    before.cfg = cfg;
+    Program head = p;
+    head.steps.resize(switch_at);
+    feed(before, head);
+    for (int b = 0; b < 2; b++) old_count[b] = before.out[b].cand.size();
+  }
+  bench.run(p, 80, switch_at);
+
+  uint64_t stale_expected = 0;
+  for (int b = 0; b < 2; b++) {
+    std::vector<Cand> got_old, got_new;
+    for (size_t i = 0; i < bench.got[b].cand.size(); i++) {
+      if (bench.got_cand_gen[b][i] == 0)
+        got_old.push_back(bench.got[b].cand[i]);
+      else
+        got_new.push_back(bench.got[b].cand[i]);
+    }
+    std::vector<Cand> exp_old(m.out[b].cand.begin(), m.out[b].cand.begin() + old_count[b]);
+    std::vector<Cand> exp_new(m.out[b].cand.begin() + old_count[b], m.out[b].cand.end());
+    stale_expected += subsequence(c, "old-context candidate", b, got_old, exp_old);
+    same_list(c, "new-context candidate", b, got_new, exp_new, show_cand);
+    same_list(c, "chain-select flip", b, bench.got[b].flip, m.out[b].flip, show_int);
+  }
+  printf("  switch_drain: %zu old-context candidates, %llu counted stale\n",
+         old_count[0] + old_count[1], (unsigned long long)bench.got_cnt.stale);
+  c.expect(bench.got_cnt.stale == stale_expected, "DROP_STALE against the lost old candidates",
+           bench.got_cnt.stale, stale_expected);
+  c.expect(stale_expected >= 4, "too few candidates caught by the switch", stale_expected, 4);
+  c.expect(bench.got_cnt.purge == m.cnt.purge, "OB purge count", bench.got_cnt.purge, m.cnt.purge);
+  c.expect(bench.got_cnt.expire == m.cnt.expire, "OB expire count", bench.got_cnt.expire,
+           m.cnt.expire);
+  c.expect(bench.got_cnt.recognized == m.cnt.recognized, "recognized count",
+           bench.got_cnt.recognized, m.cnt.recognized);
+  c.expect(bench.got_cnt.allocated == m.cnt.allocated, "links allocated count",
+           bench.got_cnt.allocated, m.cnt.allocated);
+  c.expect(bench.got_cnt.queue_drop == 0, "link queue drops", bench.got_cnt.queue_drop, 0);
+  c.expect(bench.got_cnt.direct_drop == 0, "direct buffer drops", bench.got_cnt.direct_drop, 0);
+  c.expect(bench.bad_gen == 0, "outputs of an old generation", bench.bad_gen, 0);
+  return c.fails;
+}
+
 static int test_ob_expire(Bench &bench) {
   Check c{"full observation buffer"};
   Config cfg = base_config();
@@ -1168,7 +1291,8 @@ int main(int argc, char **argv) {
       {"hysteresis", test_hysteresis},   {"flip", test_flip},
       {"flip_overflow", test_flip_overflow},
       {"runahead", test_runahead},       {"hop", test_hop},
-      {"context_switch", test_context_switch}, {"random", test_random},
+      {"context_switch", test_context_switch}, {"switch_drain", test_switch_drain},
+      {"random", test_random},
       {"ob_expire", test_ob_expire},
   };
   int passed = 0, failed = 0;
