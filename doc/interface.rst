@@ -746,7 +746,8 @@ then:
 * lets the link ops of the old generation that are queued or in the link
   pipeline drain. They train the link table against the observations their
   records saw, as they would have without the switch, and each direct
-  candidate they form is dropped and counted (``DROP_STALE``). Ops of the
+  candidate and chase allocation they form is dropped and counted
+  (``DROP_STALE``). Ops of the
   new generation see no observation made before the switch. An old
   observation is still lost when the buffer is full before its op drains, or
   when a second switch comes first (``link.rst``),

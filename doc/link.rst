@@ -360,7 +360,8 @@ carry the new generation and never overtake the old ops of their bank.
 Each direct candidate of an op of an old generation is counted as
 ``DROP_STALE`` after the line merge and goes no further. The candidate buffer
 is cleared at the switch and each candidate in it is counted the same way.
-Allocations and probes of an old generation are discarded without a count,
+Allocations of an old generation go on to mpf_chase, which drops and counts
+each of them (``DROP_STALE``). Probes of an old generation are discarded,
 because the switch also clears every chase entry. Run-ahead notices and
 chain-select flips of draining ops are sent, since the stride table and the
 chain-select bits are kept. How the observation buffer serves the draining
@@ -509,7 +510,7 @@ event counts with a reference model written from this document
 (``link_ref.h``), which handles records one at a time in program order. The
 checker ``rtl/sva/mpf_link_checker.sv`` is bound in and asserts queue bounds,
 one op per bank and cycle, forwarding source, the marker rule, generation of
-outgoing candidates and allocations, the OB age order, that stale OB entries
+outgoing candidates, the OB age order, that stale OB entries
 are older than all others, and that a push is lost only to a full queue.
 Every case also requires the ``DROP_FLIP`` total to
 equal the reference flips that did not leave the bank.

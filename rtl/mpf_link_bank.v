@@ -628,22 +628,23 @@ module mpf_link_bank #(
 
   always @(posedge clk) begin
     if (!rst_n || ctx_switch) begin
-      ahead_valid_reg <= 1'b0;
-      alloc_valid_reg <= 1'b0;
       probe_valid_reg <= 1'b0;
     end else begin
-      ahead_valid_reg <= runahead || hop || grant;
-      alloc_valid_reg <= ahead_valid_reg;
       probe_valid_reg <= s3_op_reg && s3_hit_reg;
     end
   end
 
-  // notices of draining ops still reach the stride table, which a switch keeps
+  // allocations of draining ops go on to the chain tracker, which drops and
+  // counts them by generation, and their notices still reach the stride table
   always @(posedge clk) begin
     if (!rst_n) begin
-      ra_valid_reg <= 1'b0;
+      ahead_valid_reg <= 1'b0;
+      alloc_valid_reg <= 1'b0;
+      ra_valid_reg    <= 1'b0;
     end else begin
-      ra_valid_reg <= stride_conf;
+      ahead_valid_reg <= runahead || hop || grant;
+      alloc_valid_reg <= ahead_valid_reg;
+      ra_valid_reg    <= stride_conf;
     end
   end
 
@@ -693,7 +694,7 @@ module mpf_link_bank #(
     ra_on_reg <= runahead;
   end
 
-  assign m_alloc_valid = alloc_valid_reg && alloc_gen_reg == ctx_gen;
+  assign m_alloc_valid = alloc_valid_reg;
   assign m_alloc_kind = alloc_kind_reg;
   assign m_alloc_index = alloc_index_reg;
   assign m_alloc_gen = alloc_gen_reg;

@@ -170,6 +170,7 @@ module mpf_link_ob #(
   reg [N-1:0] first_free;
   reg [N-1:0] second_free;
   reg [N-1:0] target[0:L-1];
+  reg [L-1:0] evict;
   reg [L-1:0] expire;
   reg [4:0] older_count;
   reg [N-1:0] free;
@@ -242,7 +243,7 @@ module mpf_link_ob #(
 
     // new entries take free entries first, then the oldest ones
     need = 2'd0;
-    expire = {L{1'b0}};
+    evict = {L{1'b0}};
     for (b = 0; b < L; b = b + 1) begin
       target[b] = {N{1'b0}};
       if (replace[b]) begin
@@ -253,17 +254,17 @@ module mpf_link_ob #(
             target[b] = first_free;
           end else begin
             target[b] = oldest;
-            expire[b] = 1'b1;
+            evict[b]  = 1'b1;
           end
         end else begin
           if (free_seen == 2'd2) begin
             target[b] = second_free;
           end else if (free_seen == 2'd1) begin
             target[b] = oldest;
-            expire[b] = 1'b1;
+            evict[b]  = 1'b1;
           end else begin
             target[b] = second;
-            expire[b] = 1'b1;
+            evict[b]  = 1'b1;
           end
         end
         need = need + 2'd1;
@@ -272,15 +273,15 @@ module mpf_link_ob #(
   end
 
   // a stale entry gives way without a count, since the switch has already dropped it
-  reg [L-1:0] expire_counted;
-  always @(*) begin : p_expire_counted
+  always @(*) begin : p_expire
     integer b;
 
     for (b = 0; b < L; b = b + 1) begin
-      expire_counted[b] = expire[b] && ((target[b] & stale_reg) == {N{1'b0}});
+      expire[b] = evict[b] && ((target[b] & stale_reg) == {N{1'b0}});
     end
   end
-  assign expire_count = {1'b0, expire_counted[0]} + {1'b0, expire_counted[1]};
+
+  assign expire_count = {1'b0, expire[0]} + {1'b0, expire[1]};
 
   // flat copy of the age order
   // verilator lint_off UNUSEDSIGNAL // read only by the bound checker

@@ -30,8 +30,6 @@ module mpf_link_checker #(
 
     input wire [`MPF_REC_LANES-1:0] m_cand_valid,
     input wire [`MPF_REC_LANES*`MPF_GEN_W-1:0] m_cand_gen,
-    input wire [`MPF_REC_LANES-1:0] m_alloc_valid,
-    input wire [`MPF_REC_LANES*`MPF_GEN_W-1:0] m_alloc_gen,
 
     input wire [1:0] queue_accept_0,
     input wire [1:0] queue_accept_1,
@@ -155,12 +153,6 @@ module mpf_link_checker #(
   a_cand_gen_1 :
   assert property (@(posedge clk) disable iff (!rst_n) m_cand_valid[1] |->
                    m_cand_gen[`MPF_GEN_W+:`MPF_GEN_W] == ctx_gen);
-  a_alloc_gen_0 :
-  assert property (@(posedge clk) disable iff (!rst_n) m_alloc_valid[0] |->
-                   m_alloc_gen[0+:`MPF_GEN_W] == ctx_gen);
-  a_alloc_gen_1 :
-  assert property (@(posedge clk) disable iff (!rst_n) m_alloc_valid[1] |->
-                   m_alloc_gen[`MPF_GEN_W+:`MPF_GEN_W] == ctx_gen);
 
   // observation buffer order
   a_ob_order :
@@ -198,8 +190,6 @@ bind mpf_link mpf_link_checker u_link_checker (
     .write_entry_1(g_bank[1].u_bank.write_entry),
     .m_cand_valid(m_cand_valid),
     .m_cand_gen(m_cand_gen),
-    .m_alloc_valid(m_alloc_valid),
-    .m_alloc_gen(m_alloc_gen),
     .queue_accept_0(q_push_accept[0]),
     .queue_accept_1(q_push_accept[1]),
     .ob_valid(u_ob.valid_reg),
