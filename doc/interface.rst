@@ -425,6 +425,16 @@ same producer instance and consumer replaces the older. When the buffer is
 full the oldest observation expires (``DROP_OB_EXPIRE``). Each bank has a
 32-entry op queue (``DROP_LINK_QUEUE`` when full).
 
+Expiry follows the cycles of the link pipeline, not a strict record order.
+Let cycle 0 be the cycle in which a retire group is valid on ``s_ret``. Its
+observations are written at the end of cycle 2, after the ops whose table
+read came in cycle 1 have freed the observations they apply or purge. Those
+ops are the queued ops at the head of their bank queues and, in a bank with
+no queued op and no push pending, the oldest integer record of the bank in
+the group. So an op can free room for the observations of its own group,
+those of older lanes included, while an op that waits in its queue frees its
+observations only when it runs (``link.rst``, Observation buffer).
+
 An op on a matching entry applies the observations whose producer stamp equals
 the entry's last-value stamp, pairing each consumer address with the value of
 the producer instance that fed it. Older observations of the producer are

@@ -80,8 +80,13 @@ Design
        disagreement fails ``test-timing-spmv8_rows``). Under this
        overflow the two also disagree on training (``OBS_RECOGNIZED`` 9,430
        in the RTL and 3,261 in the model), and the RTL issues direct
-       prefetches of the ``x[col]`` links that the model never forms. Which
-       side departs from the observation buffer rules has not been found.
+       prefetches of the ``x[col]`` links that the model never forms. The
+       model writes each record's observation before that record's op and
+       the ops of younger lanes free entries, while the RTL lets the ops of
+       a group free entries before the group's observations are written, as
+       ``interface.rst`` now states. A copy of the model changed to the RTL's
+       order (not committed) recognized 9,430 as the RTL did, and every
+       issued candidate matched it. The model is not yet changed.
    * - Tree walks are barely covered
      - In the memory-timing replay 7.2% of the tree kernel's demand L1
        misses are covered (``make test-timing-tree``). A hop chase follows

@@ -120,10 +120,25 @@ An OB entry holds the producer hash and stamp, the consumer hash and address,
 and the retire group and lane that made it. Entries are kept in program order.
 An observation with the same producer hash, producer stamp and consumer hash
 as a live entry replaces it and becomes the youngest. When no entry is free,
-the oldest one expires (``DROP_OB_EXPIRE``). Entries used or purged by an op
-are freed in the cycle the op leaves its second stage, before insertion in the
-same cycle. Note that expiry is decided when an observation is written, so an
-op still waiting in its bank queue has not yet freed its observations.
+the oldest one expires (``DROP_OB_EXPIRE``).
+
+The observations of a retire group are written at the end of the group's
+cycle 2, and entries used or purged by an op are freed at the end of the op's
+cycle 2, before the writes of that cycle. Expiry is decided by the writes, so
+the order of the two matters only when the buffer is full:
+
+* A bypassed op has its cycle 2 together with its own group. It frees its
+  entries before the group's observations are written, including those of
+  older lanes of its group, although those come first in program order.
+* An op that waits in its bank queue frees its entries only when it runs, so
+  observations of later groups may already have been written.
+
+For example, let 16 entries be live, some of them waiting for producer ``P``,
+whose entry is valid. A retire group has an instance of ``P`` in lane 0, and
+its base register carries the chain of another producer. ``P``'s op bypasses
+and frees ``P``'s observations, and ``P``'s own observation then takes a
+freed entry without an expiry. A strict record-by-record order would write
+``P``'s observation first and expire the oldest entry.
 
 An op sees only observations made by records older than its own record: those
 of earlier retire groups and of older lanes of its own group. This holds also
@@ -148,9 +163,10 @@ newest first. At most four are taken.
 On a tag match:
 
 #. Each taken observation whose producer stamp equals the entry's stamp is
-   applied. Every other visible observation of the producer is purged
-   (``DROP_OB_PURGE``), whatever its stamp, because after this op the entry
-   holds a younger stamp.
+   applied. Every other visible observation of the producer, and a
+   self-observation that is not applied, is purged (``DROP_OB_PURGE``),
+   whatever its stamp, because after this op the entry holds a younger
+   stamp.
 #. An applied observation updates the slot of its consumer hash. Among
    applied observations without a slot only the first takes one, and the
    others are purged. The slot taken is the lowest invalid slot not used by
@@ -389,8 +405,8 @@ Event counts
    * - ``DROP_OB_EXPIRE``
      - Observation expired from a full OB (up to 2 per cycle)
    * - ``DROP_OB_PURGE``
-     - Visible observation of a hit producer that was not applied, and
-       applied observation left without a slot
+     - Visible observation or self-observation of a hit producer that was
+       not applied, and applied observation left without a slot
    * - ``DROP_LINK_QUEUE``
      - Producer op dropped at a full bank queue
    * - ``OBS_RECOGNIZED``

@@ -289,8 +289,9 @@ module mpf_link_bank #(
       obs_apply[c] = obs_valid[c] && s2_hit && obs_stamp[c*TW+:TW] == s2_last_stamp;
     end
 
-    // every other visible observation of this producer is stale; the applied
-    // ones sit in distinct candidate entries, so counting them is enough
+    // every other visible observation of this producer is stale, an unpaired
+    // self-observation included; the applied ones sit in distinct candidate
+    // entries, so counting them is enough
     cand_count = 5'd0;
     for (i = 0; i <= N; i = i + 1) begin
       cand_count = cand_count + {4'd0, ob_cand[i]};
@@ -298,6 +299,7 @@ module mpf_link_bank #(
     for (c = 0; c < S; c = c + 1) begin
       cand_count = cand_count - {4'd0, obs_apply[c] && obs_from_ob[c]};
     end
+    cand_count  = cand_count + {4'd0, s2_self_valid && !obs_apply[0]};
     purge_count = (s2_op && s2_hit) ? cand_count : 5'd0;
   end
 

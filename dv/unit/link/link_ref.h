@@ -216,6 +216,7 @@ class Model {
       for (int i = (int)ob.size() - 1; i >= 0; i--)
         if (ob[i].prod_hash == r.hash) ob.erase(ob.begin() + i);
       cnt.purge += ob_cands - applied_ob;
+      if (self && cands[0].prod_stamp != e.stamp) cnt.purge++;
 
       if (pending[index]) {
         e.k = std::min(e.k + 1, cfg.k_limit);
