@@ -425,6 +425,16 @@ same producer instance and consumer replaces the older. When the buffer is
 full the oldest observation expires (``DROP_OB_EXPIRE``). Each bank has a
 32-entry op queue (``DROP_LINK_QUEUE`` when full).
 
+Expiry follows the cycles of the link pipeline, not a strict record order.
+Let cycle 0 be the cycle in which a retire group is valid on ``s_ret``. Its
+observations are written at the end of cycle 2, after the ops whose table
+read came in cycle 1 have freed the observations they apply or purge. Those
+ops are the queued ops at the head of their bank queues and, in a bank with
+no queued op and no push pending, the oldest integer record of the bank in
+the group. So an op can free room for the observations of its own group,
+those of older lanes included, while an op that waits in its queue frees its
+observations only when it runs (``link.rst``, Observation buffer).
+
 An op on a matching entry applies the observations whose producer stamp equals
 the entry's last-value stamp, pairing each consumer address with the value of
 the producer instance that fed it. Older observations of the producer are
@@ -745,9 +755,16 @@ A context switch (``s_ctx_switch``) starts a new context generation. Lanes
 retiring in the same cycle as the event belong to the new context. The block
 then:
 
-* clears the dependence table, the observation buffer, the op queues, every
-  chase entry, every candidate queue, the miss queue, the micro-TLB and the
-  value buffer,
+* clears the dependence table, every chase entry, every candidate queue, the
+  miss queue, the micro-TLB and the value buffer,
+* lets the link ops of the old generation that are queued or in the link
+  pipeline drain. They train the link table against the observations their
+  records saw, as they would have without the switch, and each direct
+  candidate and chase allocation they form is dropped and counted
+  (``DROP_STALE``). Ops of the
+  new generation see no observation made before the switch. An old
+  observation is still lost when the buffer is full before its op drains, or
+  when a second switch comes first (``link.rst``),
 * drops items of the old generation still in pipelines where they are
   checked (``DROP_STALE``). A value read of the old generation gets no
   notice, since its chase entry is cleared by the same switch,

@@ -36,13 +36,6 @@ Sign-off
      - ``make pnr`` is written and has not been run, so no routed, hold or
        fast-corner figure exists, and the netlist has not been simulated
        from X.
-   * - Mutant ``m39`` survives
-     - ``m39`` (``taken`` in ``mpf_link_update`` never set) survives
-       ``test-unit-link``. With it, a consumer slot matched by one
-       observation of an op can be chosen as the victim for a new consumer
-       of the same op, so it is a real fault, but no unit case applies a
-       known and an unknown consumer in one op with every slot valid. It is
-       kept out of the mutant verdict by name.
    * - Mutant equivalence proofs
      - Only ``m14`` is proved equivalent (eqy on ``mpf_link_update``). The
        waived row ``m24`` rests on the written argument in the table.
@@ -76,12 +69,6 @@ Design
        allocation when one entry is free, and counts one end reason per
        chase, but ``chase.rst`` does not yet state these rules in those words
        and no assertion checks them.
-   * - ``drop_stale`` fails
-     - ``mpf_link`` clears its op queues and candidate buffers at a context
-       switch without a count, so 69 direct candidates of ops retired just
-       before the 24 switches of the test are neither issued nor counted,
-       against the rule that every candidate that does not issue is counted
-       once (``test-top-drop_stale``).
    * - ``kernel_spmv8_rows`` overflows the observation buffer
      - Every ``col_idx`` and ``val`` load of a row is a consumer of
        ``row_ptr[i]``, so 16 observations wait for the next row's op beside
@@ -93,8 +80,13 @@ Design
        disagreement fails ``test-timing-spmv8_rows``). Under this
        overflow the two also disagree on training (``OBS_RECOGNIZED`` 9,430
        in the RTL and 3,261 in the model), and the RTL issues direct
-       prefetches of the ``x[col]`` links that the model never forms. Which
-       side departs from the observation buffer rules has not been found.
+       prefetches of the ``x[col]`` links that the model never forms. The
+       model writes each record's observation before that record's op and
+       the ops of younger lanes free entries, while the RTL lets the ops of
+       a group free entries before the group's observations are written, as
+       ``interface.rst`` now states. A copy of the model changed to the RTL's
+       order (not committed) recognized 9,430 as the RTL did, and every
+       issued candidate matched it. The model is not yet changed.
    * - Tree walks are barely covered
      - In the memory-timing replay 7.2% of the tree kernel's demand L1
        misses are covered (``make test-timing-tree``). A hop chase follows

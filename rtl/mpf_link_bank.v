@@ -41,6 +41,7 @@ module mpf_link_bank #(
 
     // observation buffer
     output wire                                    ob_op_valid,
+    output wire                                    ob_op_current,
     output wire [                 `MPF_HASH_W-1:0] ob_op_hash,
     output wire [                       SEQ_W-1:0] ob_op_seq,
     output wire                                    ob_op_lane,
@@ -98,7 +99,8 @@ module mpf_link_bank #(
     output wire [2:0] cnt_recognized,
     output wire       cnt_allocated,
     output wire [2:0] cnt_direct_drop,
-    output wire [2:0] cnt_flip_drop
+    output wire [2:0] cnt_flip_drop,
+    output wire [3:0] cnt_stale
 );
 
   localparam integer S = `MPF_LINK_SLOTS;
@@ -155,6 +157,7 @@ module mpf_link_bank #(
 
   // second stage registers
   reg s2_valid_reg;
+  reg s2_current_reg;
   reg s2_bypass_reg;
   reg [HW-1:0] s2_hash_reg;
   reg [VW-1:0] s2_va_reg;
@@ -216,7 +219,7 @@ module mpf_link_bank #(
   wire s3_renew = s3_hit_reg || s3_alloc;
 
   // second stage: entry header through forwarding
-  wire s2_op = s2_valid_reg && (!s2_bypass_reg || s2_keep) && s2_gen_reg == ctx_gen;
+  wire s2_op = s2_valid_reg && (!s2_bypass_reg || s2_keep);
   wire from_s3 = s3_op_reg && s3_index == s2_index;
   wire from_wb = wb_valid_reg && wb_index_reg == s2_index;
   reg [ENTRY_W-1:0] s2_entry;
@@ -249,9 +252,10 @@ module mpf_link_bank #(
   wire [TW-1:0] s2_self_stamp = s2_bypass_reg ? s2_bypass_self_stamp : s2_self_stamp_reg;
 
   assign ob_op_valid = s2_valid_reg;
-  assign ob_op_hash  = s2_hash_reg;
-  assign ob_op_seq   = s2_seq_reg;
-  assign ob_op_lane  = s2_lane_reg;
+  assign ob_op_current = s2_current_reg;
+  assign ob_op_hash = s2_hash_reg;
+  assign ob_op_seq = s2_seq_reg;
+  assign ob_op_lane = s2_lane_reg;
   assign ob_op_group = s2_bypass_reg;
 
   reg [S-1:0] obs_valid;
@@ -285,8 +289,9 @@ module mpf_link_bank #(
       obs_apply[c] = obs_valid[c] && s2_hit && obs_stamp[c*TW+:TW] == s2_last_stamp;
     end
 
-    // every other visible observation of this producer is stale; the applied
-    // ones sit in distinct candidate entries, so counting them is enough
+    // every other visible observation of this producer is stale, an unpaired
+    // self-observation included; the applied ones sit in distinct candidate
+    // entries, so counting them is enough
     cand_count = 5'd0;
     for (i = 0; i <= N; i = i + 1) begin
       cand_count = cand_count + {4'd0, ob_cand[i]};
@@ -294,6 +299,7 @@ module mpf_link_bank #(
     for (c = 0; c < S; c = c + 1) begin
       cand_count = cand_count - {4'd0, obs_apply[c] && obs_from_ob[c]};
     end
+    cand_count  = cand_count + {4'd0, s2_self_valid && !obs_apply[0]};
     purge_count = (s2_op && s2_hit) ? cand_count : 5'd0;
   end
 
@@ -374,7 +380,10 @@ module mpf_link_bank #(
     end
   end
 
+  // the generation is compared a cycle early, so that the observation
+  // selection sees a register; a switch in between leaves no entry stale yet
   always @(posedge clk) begin
+    s2_current_reg        <= s1_gen == ctx_gen;
     s2_bypass_reg         <= s1_bypass;
     s2_hash_reg           <= s1_hash;
     s2_va_reg             <= s1_va;
@@ -621,14 +630,22 @@ module mpf_link_bank #(
 
   always @(posedge clk) begin
     if (!rst_n || ctx_switch) begin
+      probe_valid_reg <= 1'b0;
+    end else begin
+      probe_valid_reg <= s3_op_reg && s3_hit_reg;
+    end
+  end
+
+  // allocations of draining ops go on to the chain tracker, which drops and
+  // counts them by generation, and their notices still reach the stride table
+  always @(posedge clk) begin
+    if (!rst_n) begin
       ahead_valid_reg <= 1'b0;
       alloc_valid_reg <= 1'b0;
-      probe_valid_reg <= 1'b0;
       ra_valid_reg    <= 1'b0;
     end else begin
       ahead_valid_reg <= runahead || hop || grant;
       alloc_valid_reg <= ahead_valid_reg;
-      probe_valid_reg <= s3_op_reg && s3_hit_reg;
       ra_valid_reg    <= stride_conf;
     end
   end
@@ -679,7 +696,7 @@ module mpf_link_bank #(
     ra_on_reg <= runahead;
   end
 
-  assign m_alloc_valid = alloc_valid_reg && alloc_gen_reg == ctx_gen;
+  assign m_alloc_valid = alloc_valid_reg;
   assign m_alloc_kind = alloc_kind_reg;
   assign m_alloc_index = alloc_index_reg;
   assign m_alloc_gen = alloc_gen_reg;
@@ -722,7 +739,8 @@ module mpf_link_bank #(
       .m_va_ok     (m_cand_va_ok),
       .m_pf_id     (m_cand_pf_id),
       .m_gen       (m_cand_gen),
-      .drop_count  (cnt_direct_drop)
+      .drop_count  (cnt_direct_drop),
+      .stale_count (cnt_stale)
   );
 
   // chain-select flips, one per cycle
