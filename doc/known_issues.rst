@@ -143,20 +143,12 @@ Verification
 
    * - Item
      - Reason
-   * - ``withdraw`` fails
-     - The test expects one op with the L2 held to leave exactly one value
-       read in the output queue. When that op finds the hop chase off its
-       walk, the ended entry's read and the first read of the restarted
-       chase are both queued, and ``DROP_WITHDRAW`` (or ``DROP_TLB_STALE``)
-       counts 2. The expectation predates the walk check and is not yet
-       derived from the model (``test-top-withdraw``).
-   * - ``drop_chase_evt`` fails
-     - The chase need check excuses one need per counted ending, but a
-       run-ahead allocation lost to a full tracker (``DROP_CHASE_FULL``, 636
-       in the test) loses its value read and each consumer prefetch, so
-       1,037 unmet needs exceed the 900 counted endings although every loss
-       is counted (``test-top-drop_chase_evt``). The check, not the RTL, is
-       the suspect, and this has not been confirmed.
+   * - Walk reference of ``withdraw`` follows review case R3-6
+     - The reference walk check that sets the expected withdrawals also takes
+       a probe in the sending cycle of a read made at ``hops`` 0 as not
+       compared, as the RTL does. In ``test-top-withdraw`` 5 of the 36
+       stalled segments are explained only that way. ``interface.rst`` does
+       not order the two, and the case stays open as R3-6.
    * - Completeness with chasing on
      - Hop reads, and run-ahead reads and their consumer prefetches with the
        K limit at 1, are checked as needs against counted endings

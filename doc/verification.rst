@@ -327,7 +327,14 @@ meanwhile, because an op that finds the chase with ``hops`` at 0 is not
 compared and its grant does nothing. A need that is behind is reported and
 not counted as unmet.
 
-At the end of the test the unmet needs must not exceed the sum of
+At the end of the test the unmet needs are turned into the counted endings
+they call for. An unmet hop read calls for one. The needs of one run-ahead
+op are taken together, because an allocation lost to a full tracker
+(``DROP_CHASE_FULL``) or a value read that is lost takes the read and every
+consumer prefetch of the entry with it. While none of the op's consumer
+prefetches has issued, its unmet needs call for one ending. Once one has
+issued, the entry had its word, and each other unmet need of the op calls
+for its own ending. The endings called for must not exceed the sum of
 ``CHASE_OFFWALK`` and the drops that depend on timing or state:
 ``DROP_CHASE_FULL``, ``DROP_QUEUE_VREAD``, ``DROP_QUEUE_CHASE``,
 ``DROP_STALE``, ``DROP_DISABLED``, ``DROP_MISSQ``, ``DROP_FILTER``,
@@ -550,12 +557,14 @@ Tests
        register writes.
    * - ``withdraw``
      - A prefetch and a value read wait at ``m_l2_req`` with ready low when a
-       switch comes, then 18 switches and 18 flushes each meet one stalled
-       value read of a hop chase. ``m_l2_req_valid`` falls at every event,
-       ``DROP_WITHDRAW`` rises by 2, then by 1 per switch, and a flush counts
-       ``DROP_TLB_STALE`` instead. No line from before an event issues after
-       it, every walk after an event issues value reads, and no chase times
-       out after the flushes. ``DROP_ORT_FULL`` is 0.
+       switch comes, and ``DROP_WITHDRAW`` rises by 2. Then 18 switches and
+       18 flushes each come after one producer op of a hop chase made with
+       the L2 held. ``m_l2_req_valid`` falls at every event, and
+       ``DROP_WITHDRAW`` at a switch (``DROP_TLB_STALE`` at a flush) rises by
+       the reads that the reference walk check (below) leaves in the output
+       queue. No line from before an event issues after it, every walk after
+       an event issues value reads, and no chase times out after the flushes.
+       ``DROP_ORT_FULL`` is 0.
    * - ``reset_request``
      - Reset while a prefetch waits at ``m_l2_req`` with ready low and a value
        read is outstanding at the L2. Outputs are low in reset, loads and an
@@ -620,8 +629,10 @@ Tests
        the model's run-ahead ops.
    * - ``drop_chase_evt``
      - Twelve run-ahead producers over both banks with ``K`` held at 1 and
-       answers after 36 to 40 cycles, so every op is late. ``DROP_CHASE_EVT``
-       is at least 1.
+       answers after 36 to 40 cycles, so every op is late and about two
+       thirds of the allocations find the tracker full. ``DROP_CHASE_EVT``
+       is at least 1, and the chase needs pass with each lost allocation
+       taking its read and consumer prefetches.
    * - ``drop_ort_wait``
      - Two producers read one physical array through two virtual aliases, so
        the second value read of each line waits on the first one's read
@@ -725,6 +736,29 @@ the link prefetches seen at ``m_l2_req`` plus the candidate drop counters
 candidates reach there), ``DROP_VBUF_FULL``, ``DROP_TIMEOUT`` and
 ``DROP_L2_ERR``.
 
+In ``withdraw`` the requests left in the output queue depend on whether the
+stalled op finds the hop chase on its walk, which depends on L2 and walk
+timing. A reference walk check replays the chase of each segment from the
+producer ops (the model's hop needs), the value reads seen at ``m_l2_req``
+and the L2 answers, with the rules of ``interface.rst``. A chase reads the
+node after its last one, ``hops`` counts its reads less the later ops, and an
+op with ``hops`` of 1 or more that loaded another node than the chase's
+``hops``-th most recent read ends it and starts a new one. The send cycle of
+a read is not seen, so it is bounded: after the answer to the chase's
+previous read, or after the probe of the op that started the chase, and at
+least two cycles before the read reaches ``m_l2_req``. A probe is taken to act
+three to six cycles after its op retires. Reads are replayed in the order
+they were sent, which differs from the order at the port when a read waits
+for a walk. Where a read and a probe may come in either order, both are
+followed. The stalled op leaves one read when it finds the chase on its walk
+and two when it ends the chase after the chase sent a read the L2 has not
+taken. A segment whose reads no order explains fails the test, and the
+``RESULT`` line gives the stalled ops with one possible outcome and with two.
+A probe in the sending cycle of a read made at ``hops`` 0 is not compared in
+the RTL (review case R3-6, ``known_issues.rst``), and the reference follows
+that order too, so the ``RESULT`` line also counts the segments that only it
+explains.
+
 Kernel and synthetic tests map every page a load touches (and the three
 pages after it) and fill the memory image with the values the trace read, so
 value reads return what the program loaded.
@@ -800,10 +834,12 @@ listed.
      - Equal to the injected unmatched answers
    * - ``DROP_TLB_STALE``
      - ``withdraw``
-     - 1 for each flush with a stalled value read
+     - The reads the reference walk check leaves in the output queue, per
+       flush
    * - ``DROP_WITHDRAW``
      - ``withdraw``
-     - 2 with a full output queue, then 1 per switch
+     - 2 with a full output queue, then the reads the reference walk check
+       leaves in the output queue, per switch
    * - ``DROP_ORT_FULL``
      - ``drop_cand_queue``, ``withdraw``
      - In the sum of ends, and 0 where 16 reads suffice

@@ -104,6 +104,7 @@ typedef struct {
   int kind;
   uint64_t va;
   int pf_id;
+  uint64_t op;
 } chase_need_t;
 
 enum { NEED_HOP_READ, NEED_RUNAHEAD_READ, NEED_RUNAHEAD_CONSUMER };
@@ -175,6 +176,8 @@ static struct {
   uint64_t need_head;
   uint64_t need_count;
   uint64_t need_size;
+  uint64_t need_op;
+  uint64_t need_taken_op;
 } m;
 
 static const int alpha_of[4] = {1, 2, 4, 8};
@@ -516,6 +519,7 @@ static void need_push(int kind, uint64_t va, int pf_id) {
   n->kind = kind;
   n->va = va;
   n->pf_id = pf_id;
+  n->op = m.need_op;
 }
 
 // the checks every candidate passes whatever the timing: canonical, not the null page, mapped
@@ -537,12 +541,14 @@ static int need_enabled(void) { return (m.ctrl & 1) && m.xlat_en; }
 static void need_hop(int index, const link_entry_t *e, int self, const record_t *r) {
   const slot_t *s = &e->slot[self];
   i128 next = (i128)alpha_of[best_alpha(s)] * (int64_t)r->value + s->beta[best_alpha(s)];
+  m.need_op++;
   if (need_enabled() && need_address_ok(next, 1, r->funct3)) need_push(NEED_HOP_READ, (uint64_t)next, index);
 }
 
 static void need_runahead(int index, const link_entry_t *e, const int *pred, const record_t *r, int64_t stride) {
   i128 ahead = (i128)(int64_t)r->va + stride;
   uint64_t value;
+  m.need_op++;
   if (!need_enabled() || !need_address_ok(ahead, 1, r->funct3)) return;
   need_push(NEED_RUNAHEAD_READ, (uint64_t)ahead, 0);
   if (!env_load_value(m.asid, (uint64_t)ahead, r->funct3, &value)) return;
@@ -560,10 +566,14 @@ int mpf_model_chase_take(int64_t *va, int *kind, int *pf_id) {
   *va = (int64_t)n->va;
   *kind = n->kind;
   *pf_id = n->pf_id;
+  m.need_taken_op = n->op;
   m.need_head = (m.need_head + 1) % m.need_size;
   m.need_count--;
   return 1;
 }
+
+// the link op that made the need last taken, so that the needs of one chase entry go together
+int64_t mpf_model_chase_op(void) { return (int64_t)m.need_taken_op; }
 
 static void allow_hop_chain(int index, const link_entry_t *e, const int *pred, int self, uint64_t start, int funct3) {
   const slot_t *s = &e->slot[self];

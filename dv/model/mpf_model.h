@@ -105,6 +105,7 @@ int mpf_model_pc_count(void);
 int64_t mpf_model_pc_stat(int index, int which);
 void mpf_model_op_window(void);
 int mpf_model_chase_take(int64_t *va, int *kind, int *pf_id);
+int64_t mpf_model_chase_op(void);
 
 #ifdef __cplusplus
 }

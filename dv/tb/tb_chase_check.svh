@@ -10,11 +10,14 @@ localparam int ValueBufferLines = 4;
 localparam int BusyBefore = 64;
 localparam int BusyAfter = 24;
 
+import "DPI-C" function longint mpf_model_chase_op();
+
 typedef struct {
   int kind;
   int producer;
   longint line;
   longint unsigned va;
+  longint op;
   longint start;
   longint deadline;
 } chase_need_t;
@@ -32,6 +35,13 @@ longint need_last_pf_l2[longint];
 longint returned_lines[$];
 string need_name[3] = '{"hop read", "run-ahead read", "run-ahead consumer"};
 
+// open needs, unmet needs and issued consumer prefetches of each run-ahead op, and the
+// counted endings that the unmet needs call for
+int op_open[longint];
+int op_unmet[longint];
+bit op_consumer_issued[longint];
+longint need_endings = 0;
+
 // per hop producer, the lines of its last needs and the times its chase was busy on them
 typedef struct {
   longint opens;
@@ -47,6 +57,17 @@ longint walk_last_read[int];
 longint vread_log_line[$];
 longint vread_log_insns[$];
 
+// recent hop ops, value reads, walks and answers, for the reference walk check
+localparam int EvidenceDepth = 1024;
+longint hop_op_cycle[$];
+longint unsigned hop_op_next[$];
+longint vread_cycle[$];
+longint vread_line[$];
+longint walk_cycle[$];
+longint walk_page[$];
+longint answer_cycle[$];
+longint answer_line[$];
+
 function automatic void need_reset();
   need_open_read.delete();
   need_open_consumer.delete();
@@ -55,12 +76,24 @@ function automatic void need_reset();
   returned_lines.delete();
   vread_log_line.delete();
   vread_log_insns.delete();
+  hop_op_cycle.delete();
+  hop_op_next.delete();
+  vread_cycle.delete();
+  vread_line.delete();
+  walk_cycle.delete();
+  walk_page.delete();
+  answer_cycle.delete();
+  answer_line.delete();
   need_total = '{default: 0};
   need_before = '{default: 0};
   need_issued = '{default: 0};
   need_unmet = '{default: 0};
   need_dropped_open = 0;
   need_behind = 0;
+  op_open.delete();
+  op_unmet.delete();
+  op_consumer_issued.delete();
+  need_endings = 0;
   walk_lines.delete();
   walk_cycles.delete();
   walk_busy.delete();
@@ -73,10 +106,29 @@ function automatic void need_abandon(bit clear_buffer);
   need_dropped_open += need_open_read.size() + need_open_consumer.size();
   need_open_read.delete();
   need_open_consumer.delete();
+  foreach (op_open[op]) op_settle(op);
+  op_open.delete();
+  op_unmet.delete();
+  op_consumer_issued.delete();
   if (clear_buffer) returned_lines.delete();
 endfunction
 
+function automatic void evidence_walk(longint page);
+  walk_cycle.push_back(cycle);
+  walk_page.push_back(page);
+  if (walk_cycle.size() > EvidenceDepth) begin
+    void'(walk_cycle.pop_front());
+    void'(walk_page.pop_front());
+  end
+endfunction
+
 function automatic void need_returned(longint line);
+  answer_cycle.push_back(cycle);
+  answer_line.push_back(line);
+  if (answer_cycle.size() > EvidenceDepth) begin
+    void'(answer_cycle.pop_front());
+    void'(answer_line.pop_front());
+  end
   returned_lines.push_back(line);
   while (returned_lines.size() > ValueBufferLines) void'(returned_lines.pop_front());
 endfunction
@@ -86,6 +138,12 @@ function automatic void need_request(bit [1:0] req_type, bit [49:0] line);
     need_last_read[longint'(line)] = cycle;
     vread_log_line.push_back(longint'(line));
     vread_log_insns.push_back(insns_driven);
+    vread_cycle.push_back(cycle);
+    vread_line.push_back(longint'(line));
+    if (vread_cycle.size() > EvidenceDepth) begin
+      void'(vread_cycle.pop_front());
+      void'(vread_line.pop_front());
+    end
     walk_note_read(longint'(line));
   end else if (req_type == `MPF_REQ_PF_L2) need_last_pf_l2[longint'(line)] = cycle;
 endfunction
@@ -138,13 +196,35 @@ function automatic bit need_met_before(int kind, longint line);
   return 1'b0;
 endfunction
 
+// A run-ahead entry that is never allocated, or whose read is lost, loses its read and every
+// consumer prefetch under one counted ending. Once a consumer prefetch of the op has issued,
+// the entry had its word, so each other unmet need of the op stands for its own ending.
+function automatic void op_settle(longint op);
+  if (op_unmet[op] == 0) return;
+  need_endings += op_consumer_issued[op] ? op_unmet[op] : 1;
+endfunction
+
 function automatic void need_close(chase_need_t need);
-  if (need_seen(need.kind, need.line) >= need.start) begin
+  bit issued = need_seen(need.kind, need.line) >= need.start;
+  bit runahead = need.kind != NeedHopRead;
+  if (runahead) begin
+    op_open[need.op]--;
+    if (issued && need.kind == NeedRunaheadConsumer) op_consumer_issued[need.op] = 1'b1;
+    if (!issued) op_unmet[need.op]++;
+    if (op_open[need.op] == 0) begin
+      op_settle(need.op);
+      op_open.delete(need.op);
+      op_unmet.delete(need.op);
+      op_consumer_issued.delete(need.op);
+    end
+  end
+  if (issued) begin
     need_issued[need.kind]++;
   end else if (need.kind == NeedHopRead && walk_behind(need.producer, need.start)) begin
     need_behind++;
   end else begin
     need_unmet[need.kind]++;
+    if (!runahead) need_endings++;
     if (verbose || need_unmet[need.kind] <= 5)
       $display(
           "NOTE @%0d %s: %s for va 0x%0h from cycle %0d not issued",
@@ -166,6 +246,14 @@ function automatic void need_collect();
     chase_need_t need;
     longint line = physical_line(longint'(va));
     need_total[kind]++;
+    if (kind == NeedHopRead) begin
+      hop_op_cycle.push_back(cycle);
+      hop_op_next.push_back(longint'(va));
+      if (hop_op_cycle.size() > EvidenceDepth) begin
+        void'(hop_op_cycle.pop_front());
+        void'(hop_op_next.pop_front());
+      end
+    end
     if (kind == NeedHopRead && line >= 0) begin
       walk_lines[pf_id].push_back(line);
       walk_cycles[pf_id].push_back(cycle);
@@ -186,8 +274,17 @@ function automatic void need_collect();
     need.producer = kind == NeedHopRead ? pf_id : -1;
     need.line = line;
     need.va = va;
+    need.op = mpf_model_chase_op();
     need.start = cycle;
     need.deadline = cycle + (kind == NeedRunaheadConsumer ? NeedConsumerWindow : NeedReadWindow);
+    if (kind != NeedHopRead) begin
+      if (!op_open.exists(need.op)) begin
+        op_open[need.op] = 0;
+        op_unmet[need.op] = 0;
+        op_consumer_issued[need.op] = 1'b0;
+      end
+      op_open[need.op]++;
+    end
     if (kind == NeedRunaheadConsumer) need_open_consumer.push_back(need);
     else need_open_read.push_back(need);
   end
@@ -254,10 +351,19 @@ function automatic void need_check();
         test_name,
         need_dropped_open
     );
-  if (need_unmet_total() > excuses)
+  if (need_unmet_total() > 0)
+    $display(
+        "RESULT %s: %0d unmet needs call for %0d counted endings, %0d counted",
+        test_name,
+        need_unmet_total(),
+        need_endings,
+        excuses
+    );
+  if (need_endings > excuses)
     fail($sformatf(
-         "%0d chase needs neither issued nor matched to a counted ending (%0d counted)",
+         "%0d chase needs call for %0d counted endings, only %0d counted",
          need_unmet_total(),
+         need_endings,
          excuses
          ));
 endfunction

@@ -160,6 +160,7 @@ endfunction
 
 function automatic void sb_walk(bit id, bit [35:0] vpn, bit [15:0] asid);
   walks_seen++;
+  evidence_walk(longint'(vpn));
   if (int'(asid) != cur_asid && !(in_switch_window(3) && int'(asid) == prev_asid))
     fail($sformatf("walk for vpn 0x%0h with ASID %0d, current %0d", vpn, asid, cur_asid));
   if (!cur_xlat_en && cycle > xlat_change_cycle + 8) fail("walk with translation disabled");
