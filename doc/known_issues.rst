@@ -86,15 +86,10 @@ Design
      - Every ``col_idx`` and ``val`` load of a row is a consumer of
        ``row_ptr[i]``, so 16 observations wait for the next row's op beside
        the eight ``x[col]`` observations, beyond the 16 entries of the
-       buffer. The model expires 36,401 observations and the RTL 30,220
-       (``DROP_OB_EXPIRE``) over 53,830 loads, so the zero training drop
-       target is missed by the specified buffer on this kernel, and
-       coverage is 55.7% (``test-top-kernel_spmv8_rows``, and the same
-       disagreement fails ``test-timing-spmv8_rows``). Under this
-       overflow the two also disagree on training (``OBS_RECOGNIZED`` 9,430
-       in the RTL and 3,261 in the model), and the RTL issues direct
-       prefetches of the ``x[col]`` links that the model never forms. Which
-       side departs from the observation buffer rules has not been found.
+       buffer. The RTL and the model both expire 30,220 observations
+       (``DROP_OB_EXPIRE``) over 53,830 loads and both recognize 9,430, so
+       the zero training drop target is missed by the specified buffer on
+       this kernel, and coverage is 55.7% (``test-top-kernel_spmv8_rows``).
    * - Tree walks are barely covered
      - In the memory-timing replay 7.2% of the tree kernel's demand L1
        misses are covered (``make test-timing-tree``). A hop chase follows
@@ -154,8 +149,14 @@ Verification
        K limit at 1, are checked as needs against counted endings
        (``verification.rst``). Hop consumer prefetches, run-ahead with K
        above 1 and direct candidates of run-ahead ops are still only
-       allowed. The need check is an aggregate, so one counted ending can
-       excuse a need of another chase.
+       allowed. The needs of one run-ahead op are grouped, but the check of
+       the endings is an aggregate over the test, so one counted ending can
+       still excuse a need of another chase. The counters do not say which
+       chase an ending belongs to, and no per-chase check has been built.
+       The excuses also take in drops that other sources reach, such as
+       ``DROP_DISABLED`` of stride candidates (91 in
+       ``test-top-drop_chase_evt``, where the check passes with 784 endings
+       called for and 900 counted).
    * - Unit references written beside the RTL
      - The unit references of ``mpf_acc``, ``mpf_regs``, ``mpf_dep``,
        ``mpf_link``, ``mpf_stride``, ``mpf_xlat``, ``mpf_chase`` and

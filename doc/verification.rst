@@ -262,7 +262,12 @@ expected stride candidates and those matched by a request, and the run-ahead
 ops and value reads matched to them.
 
 The link op follows the rules of ``link.rst``. An op sees the observations of
-older lanes of its own group and of earlier groups. It takes its
+older lanes of its own group and of earlier groups. The ops of a group run
+before the group's observations are written to the buffer, because an op
+frees its producer's observations before insertion in the same cycle, so
+a full buffer expires an observation only after those ops have taken theirs.
+An observation of the older lane that the younger lane's op takes or purges
+is never written. It takes its
 self-observation first and then the buffer's observations of its hash, newest
 first, four at most. Every visible observation of the producer leaves the
 buffer, and those not applied count as purged. Only one consumer without a

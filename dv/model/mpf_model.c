@@ -7,6 +7,7 @@
 #define M48 ((1ull << 48) - 1)
 #define UNSURE_CYCLES 8
 #define HOP_CHAIN_MAX 64
+#define OB_ENTRIES 16
 #define K_RANGE 16
 #define D_WINDOW 512
 #define ALLOWED_AT_D (1ull << 40)
@@ -30,6 +31,7 @@ typedef struct {
   uint16_t stamp;
   uint16_t consumer;
   uint64_t va;
+  int staged;
 } obs_t;
 
 typedef struct {
@@ -125,7 +127,7 @@ static struct {
   uint16_t group_stamp;
   uint8_t csel[256];
 
-  obs_t ob[16];
+  obs_t ob[OB_ENTRIES + 2];
   int ob_count;
 
   stride_entry_t stride[64][4];
@@ -457,7 +459,7 @@ static void ob_insert(const obs_t *o) {
       ob_remove(i);
       break;
     }
-  if (m.ob_count == 16) {
+  if (m.ob_count == OB_ENTRIES) {
     ob_remove(0);
     m.counter[CNT_DROP_OB_EXPIRE]++;
   }
@@ -933,9 +935,10 @@ void mpf_model_group_end(void) {
     }
   }
 
-  // an op sees the observations of older lanes of its own group, not of younger ones
+  // The ops of a group free their observations before the group's own observations are
+  // written, and an op sees the observation of an older lane of its group, staged beside the
+  // buffer. A staged observation that the op takes or purges is never written.
   for (int i = 0; i < m.rec_count; i++) {
-    if (m.rec[i].obs.valid && m.rec[i].obs.hash != m.rec[i].hash) ob_insert(&m.rec[i].obs);
     m.pc_current = pc_stat_index(m.rec[i].pc);
     m.pc_stat[m.pc_current].records++;
     if (map_find(&m.requested, line_key(m.epoch, (m.rec[i].va >> 6) & ((1ull << 58) - 1)))) m.pc_stat[m.pc_current].ahead++;
@@ -945,7 +948,24 @@ void mpf_model_group_end(void) {
       link_op(&m.rec[i], &v);
       op_end();
     }
+    if (m.rec[i].obs.valid && m.rec[i].obs.hash != m.rec[i].hash) {
+      m.ob[m.ob_count] = m.rec[i].obs;
+      m.ob[m.ob_count++].staged = 1;
+    }
   }
+
+  obs_t staged[2];
+  int staged_count = 0;
+  for (int i = 0; i < m.ob_count;) {
+    if (m.ob[i].staged) {
+      staged[staged_count] = m.ob[i];
+      staged[staged_count++].staged = 0;
+      ob_remove(i);
+    } else {
+      i++;
+    }
+  }
+  for (int i = 0; i < staged_count; i++) ob_insert(&staged[i]);
 }
 
 // results
