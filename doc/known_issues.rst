@@ -157,6 +157,13 @@ Verification
        ``DROP_DISABLED`` of stride candidates (91 in
        ``test-top-drop_chase_evt``, where the check passes with 784 endings
        called for and 900 counted).
+   * - Observation buffer timing in the model
+     - The model runs every link op in its own retire group, before the
+       group's observations are written. An op that waits in a bank queue
+       frees its observations later in the RTL, so with a full buffer and a
+       queue backlog the two can count different expiries. This was found by
+       reading the rules, and no test has probed it. On ``spmv8_rows``, the
+       one kernel that fills the buffer, both count 30,220.
    * - Unit references written beside the RTL
      - The unit references of ``mpf_acc``, ``mpf_regs``, ``mpf_dep``,
        ``mpf_link``, ``mpf_stride``, ``mpf_xlat``, ``mpf_chase`` and

@@ -262,18 +262,22 @@ expected stride candidates and those matched by a request, and the run-ahead
 ops and value reads matched to them.
 
 The link op follows the rules of ``link.rst``. An op sees the observations of
-older lanes of its own group and of earlier groups. The ops of a group run
-before the group's observations are written to the buffer, because an op
-frees its producer's observations before insertion in the same cycle, so
-a full buffer expires an observation only after those ops have taken theirs.
-An observation of the older lane that the younger lane's op takes or purges
-is never written. It takes its
+older lanes of its own group and of earlier groups. It takes its
 self-observation first and then the buffer's observations of its hash, newest
 first, four at most. Every visible observation of the producer leaves the
 buffer, and those not applied count as purged. Only one consumer without a
 slot takes a slot in one op. An unusable ``beta_i`` leaves ``Q = 0``. A slot
 taken in the op does not predict. The chain-select bit flips when an applied
 observation of an existing slot leaves all four ``Q`` at 0.
+
+The ops of a group run before the group's observations are written to the
+buffer, because an op frees its producer's observations before the
+observations written in the same cycle. A full buffer therefore expires an
+observation only after those ops have taken theirs. An observation of the
+older lane that the younger lane's op takes or purges is never written. An op
+that waits in its bank queue is still taken at once, although the RTL frees
+its observations only when it runs, so with a full buffer and a queue backlog
+the model can expire fewer observations than the RTL (``known_issues.rst``).
 
 Chase needs
 -----------
@@ -749,9 +753,9 @@ and the L2 answers, with the rules of ``interface.rst``. A chase reads the
 node after its last one, ``hops`` counts its reads less the later ops, and an
 op with ``hops`` of 1 or more that loaded another node than the chase's
 ``hops``-th most recent read ends it and starts a new one. The send cycle of
-a read is not seen, so it is bounded: after the answer to the chase's
-previous read, or after the probe of the op that started the chase, and at
-least two cycles before the read reaches ``m_l2_req``. A probe is taken to act
+a read is not seen. It comes after the answer to the chase's previous read,
+or after the probe of the op that started the chase, and at least two cycles
+before the read reaches ``m_l2_req``. A probe is taken to act
 three to six cycles after its op retires. Reads are replayed in the order
 they were sent, which differs from the order at the port when a read waits
 for a walk. Where a read and a probe may come in either order, both are
