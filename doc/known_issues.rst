@@ -125,6 +125,32 @@ Design
      - The first value read of a new context to a line the old context
        requested within the filter window is dropped as a duplicate and
        ends its chain.
+   * - Walk reference of ``withdraw`` follows review case R3-6
+     - The reference walk check that sets the expected withdrawals also takes
+       a probe in the sending cycle of a read made at ``hops`` 0 as not
+       compared, as the RTL does. In ``test-top-withdraw`` 5 of the 36
+       stalled segments are explained only that way. ``interface.rst`` does
+       not order the two, and the case stays open as R3-6.
+   * - Completeness with chasing on
+     - Hop reads, and run-ahead reads and their consumer prefetches with the
+       K limit at 1, are checked as needs against counted endings
+       (``verification.rst``). Hop consumer prefetches, run-ahead with K
+       above 1 and direct candidates of run-ahead ops are still only
+       allowed. The needs of one run-ahead op are grouped, but the check of
+       the endings is an aggregate over the test, so one counted ending can
+       still excuse a need of another chase. The counters do not say which
+       chase an ending belongs to, and no per-chase check has been built.
+       The excuses also take in drops that other sources reach, such as
+       ``DROP_DISABLED`` of stride candidates (91 in
+       ``test-top-drop_chase_evt``, where the check passes with 784 endings
+       called for and 900 counted).
+   * - Observation buffer timing in the model
+     - The model runs every link op in its own retire group, before the
+       group's observations are written. An op that waits in a bank queue
+       frees its observations later in the RTL, so with a full buffer and a
+       queue backlog the two can count different expiries. This was found by
+       reading the rules, and no test has probed it. On ``spmv8_rows``, the
+       one kernel that fills the buffer, both count 30,220.
 
 Verification
 ------------
@@ -135,27 +161,6 @@ Verification
 
    * - Item
      - Reason
-   * - ``withdraw`` fails
-     - The test expects one op with the L2 held to leave exactly one value
-       read in the output queue. When that op finds the hop chase off its
-       walk, the ended entry's read and the first read of the restarted
-       chase are both queued, and ``DROP_WITHDRAW`` (or ``DROP_TLB_STALE``)
-       counts 2. The expectation predates the walk check and is not yet
-       derived from the model (``test-top-withdraw``).
-   * - ``drop_chase_evt`` fails
-     - The chase need check excuses one need per counted ending, but a
-       run-ahead allocation lost to a full tracker (``DROP_CHASE_FULL``, 636
-       in the test) loses its value read and each consumer prefetch, so
-       1,037 unmet needs exceed the 900 counted endings although every loss
-       is counted (``test-top-drop_chase_evt``). The check, not the RTL, is
-       the suspect, and this has not been confirmed.
-   * - Completeness with chasing on
-     - Hop reads, and run-ahead reads and their consumer prefetches with the
-       K limit at 1, are checked as needs against counted endings
-       (``verification.rst``). Hop consumer prefetches, run-ahead with K
-       above 1 and direct candidates of run-ahead ops are still only
-       allowed. The need check is an aggregate, so one counted ending can
-       excuse a need of another chase.
    * - Unit references written beside the RTL
      - The unit references of ``mpf_acc``, ``mpf_regs``, ``mpf_dep``,
        ``mpf_link``, ``mpf_stride``, ``mpf_xlat``, ``mpf_chase`` and
@@ -189,3 +194,11 @@ Verification
        another distance, so a change that shows no such request, or a
        window too short, can still fail a test, and while the window lasts
        lost stride candidates are not checked.
+   * - ``kernel_spmv8_rows`` overflows the observation buffer
+     - Every ``col_idx`` and ``val`` load of a row is a consumer of
+       ``row_ptr[i]``, so 16 observations wait for the next row's op beside
+       the eight ``x[col]`` observations, beyond the 16 entries of the
+       buffer. The RTL and the model both expire 30,220 observations
+       (``DROP_OB_EXPIRE``) over 53,830 loads and both recognize 9,430, so
+       the zero training drop target is missed by the specified buffer on
+       this kernel, and coverage is 55.7% (``test-top-kernel_spmv8_rows``).

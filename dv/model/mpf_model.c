@@ -7,6 +7,7 @@
 #define M48 ((1ull << 48) - 1)
 #define UNSURE_CYCLES 8
 #define HOP_CHAIN_MAX 64
+#define OB_ENTRIES 16
 #define K_RANGE 16
 #define D_WINDOW 512
 #define ALLOWED_AT_D (1ull << 40)
@@ -30,6 +31,7 @@ typedef struct {
   uint16_t stamp;
   uint16_t consumer;
   uint64_t va;
+  int staged;
 } obs_t;
 
 typedef struct {
@@ -104,6 +106,7 @@ typedef struct {
   int kind;
   uint64_t va;
   int pf_id;
+  uint64_t op;
 } chase_need_t;
 
 enum { NEED_HOP_READ, NEED_RUNAHEAD_READ, NEED_RUNAHEAD_CONSUMER };
@@ -124,7 +127,7 @@ static struct {
   uint16_t group_stamp;
   uint8_t csel[256];
 
-  obs_t ob[16];
+  obs_t ob[OB_ENTRIES + 2];
   int ob_count;
 
   stride_entry_t stride[64][4];
@@ -175,6 +178,8 @@ static struct {
   uint64_t need_head;
   uint64_t need_count;
   uint64_t need_size;
+  uint64_t need_op;
+  uint64_t need_taken_op;
 } m;
 
 static const int alpha_of[4] = {1, 2, 4, 8};
@@ -454,7 +459,7 @@ static void ob_insert(const obs_t *o) {
       ob_remove(i);
       break;
     }
-  if (m.ob_count == 16) {
+  if (m.ob_count == OB_ENTRIES) {
     ob_remove(0);
     m.counter[CNT_DROP_OB_EXPIRE]++;
   }
@@ -516,6 +521,7 @@ static void need_push(int kind, uint64_t va, int pf_id) {
   n->kind = kind;
   n->va = va;
   n->pf_id = pf_id;
+  n->op = m.need_op;
 }
 
 // the checks every candidate passes whatever the timing: canonical, not the null page, mapped
@@ -537,12 +543,14 @@ static int need_enabled(void) { return (m.ctrl & 1) && m.xlat_en; }
 static void need_hop(int index, const link_entry_t *e, int self, const record_t *r) {
   const slot_t *s = &e->slot[self];
   i128 next = (i128)alpha_of[best_alpha(s)] * (int64_t)r->value + s->beta[best_alpha(s)];
+  m.need_op++;
   if (need_enabled() && need_address_ok(next, 1, r->funct3)) need_push(NEED_HOP_READ, (uint64_t)next, index);
 }
 
 static void need_runahead(int index, const link_entry_t *e, const int *pred, const record_t *r, int64_t stride) {
   i128 ahead = (i128)(int64_t)r->va + stride;
   uint64_t value;
+  m.need_op++;
   if (!need_enabled() || !need_address_ok(ahead, 1, r->funct3)) return;
   need_push(NEED_RUNAHEAD_READ, (uint64_t)ahead, 0);
   if (!env_load_value(m.asid, (uint64_t)ahead, r->funct3, &value)) return;
@@ -560,10 +568,14 @@ int mpf_model_chase_take(int64_t *va, int *kind, int *pf_id) {
   *va = (int64_t)n->va;
   *kind = n->kind;
   *pf_id = n->pf_id;
+  m.need_taken_op = n->op;
   m.need_head = (m.need_head + 1) % m.need_size;
   m.need_count--;
   return 1;
 }
+
+// the link op that made the need last taken, so that the needs of one chase entry go together
+int64_t mpf_model_chase_op(void) { return (int64_t)m.need_taken_op; }
 
 static void allow_hop_chain(int index, const link_entry_t *e, const int *pred, int self, uint64_t start, int funct3) {
   const slot_t *s = &e->slot[self];
@@ -923,9 +935,10 @@ void mpf_model_group_end(void) {
     }
   }
 
-  // an op sees the observations of older lanes of its own group, not of younger ones
+  // The ops of a group free their observations before the group's own observations are
+  // written, and an op sees the observation of an older lane of its group, staged beside the
+  // buffer. A staged observation that the op takes or purges is never written.
   for (int i = 0; i < m.rec_count; i++) {
-    if (m.rec[i].obs.valid && m.rec[i].obs.hash != m.rec[i].hash) ob_insert(&m.rec[i].obs);
     m.pc_current = pc_stat_index(m.rec[i].pc);
     m.pc_stat[m.pc_current].records++;
     if (map_find(&m.requested, line_key(m.epoch, (m.rec[i].va >> 6) & ((1ull << 58) - 1)))) m.pc_stat[m.pc_current].ahead++;
@@ -935,7 +948,24 @@ void mpf_model_group_end(void) {
       link_op(&m.rec[i], &v);
       op_end();
     }
+    if (m.rec[i].obs.valid && m.rec[i].obs.hash != m.rec[i].hash) {
+      m.ob[m.ob_count] = m.rec[i].obs;
+      m.ob[m.ob_count++].staged = 1;
+    }
   }
+
+  obs_t staged[2];
+  int staged_count = 0;
+  for (int i = 0; i < m.ob_count;) {
+    if (m.ob[i].staged) {
+      staged[staged_count] = m.ob[i];
+      staged[staged_count++].staged = 0;
+      ob_remove(i);
+    } else {
+      i++;
+    }
+  }
+  for (int i = 0; i < staged_count; i++) ob_insert(&staged[i]);
 }
 
 // results
