@@ -73,20 +73,10 @@ Design
      - Every ``col_idx`` and ``val`` load of a row is a consumer of
        ``row_ptr[i]``, so 16 observations wait for the next row's op beside
        the eight ``x[col]`` observations, beyond the 16 entries of the
-       buffer. The model expires 36,401 observations and the RTL 30,220
-       (``DROP_OB_EXPIRE``) over 53,830 loads, so the zero training drop
-       target is missed by the specified buffer on this kernel, and
-       coverage is 55.7% (``test-top-kernel_spmv8_rows``, and the same
-       disagreement fails ``test-timing-spmv8_rows``). Under this
-       overflow the two also disagree on training (``OBS_RECOGNIZED`` 9,430
-       in the RTL and 3,261 in the model), and the RTL issues direct
-       prefetches of the ``x[col]`` links that the model never forms. The
-       model writes each record's observation before that record's op and
-       the ops of younger lanes free entries, while the RTL lets the ops of
-       a group free entries before the group's observations are written, as
-       ``interface.rst`` now states. A copy of the model changed to the RTL's
-       order (not committed) recognized 9,430 as the RTL did, and every
-       issued candidate matched it. The model is not yet changed.
+       buffer. The RTL and the model both expire 30,220 observations
+       (``DROP_OB_EXPIRE``) over 53,830 loads and both recognize 9,430, so
+       the zero training drop target is missed by the specified buffer on
+       this kernel, and coverage is 55.7% (``test-top-kernel_spmv8_rows``).
    * - Tree walks are barely covered
      - In the memory-timing replay 7.2% of the tree kernel's demand L1
        misses are covered (``make test-timing-tree``). A hop chase follows
@@ -194,11 +184,3 @@ Verification
        another distance, so a change that shows no such request, or a
        window too short, can still fail a test, and while the window lasts
        lost stride candidates are not checked.
-   * - ``kernel_spmv8_rows`` overflows the observation buffer
-     - Every ``col_idx`` and ``val`` load of a row is a consumer of
-       ``row_ptr[i]``, so 16 observations wait for the next row's op beside
-       the eight ``x[col]`` observations, beyond the 16 entries of the
-       buffer. The RTL and the model both expire 30,220 observations
-       (``DROP_OB_EXPIRE``) over 53,830 loads and both recognize 9,430, so
-       the zero training drop target is missed by the specified buffer on
-       this kernel, and coverage is 55.7% (``test-top-kernel_spmv8_rows``).
