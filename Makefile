@@ -10,7 +10,7 @@ SVA_F := rtl/mpf_sva.f
 MODELS_F := rtl/mpf_asap7_models.f
 HDL := $(shell find rtl dv -name '*.v' -o -name '*.sv' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test format synth pnr model coverage formal mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test format synth pnr coverage formal mutants clean
 
 all: lint elab test
 

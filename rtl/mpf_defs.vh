@@ -34,7 +34,7 @@
 // identifiers
 `define MPF_HASH_W 16
 `define MPF_STAMP_W 10
-`define MPF_GEN_W 4
+`define MPF_GEN_W 6
 `define MPF_TGEN_W 4
 `define MPF_PF_ID_W 12
 `define MPF_PF_ID_LINK_BIT 11

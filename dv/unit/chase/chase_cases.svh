@@ -87,7 +87,8 @@ task automatic grant(input logic [8:0] index, input logic [63:0] va, input slots
 endtask
 
 // a later op of the producer loading va, on the probe lane of its bank
-task automatic probe(input logic [8:0] index, input logic [3:0] gen, input logic [63:0] va);
+task automatic probe(input logic [8:0] index, input logic [`MPF_GEN_W-1:0] gen,
+                     input logic [63:0] va);
   probe_valid[index[0]]  = 1'b1;
   probe_index[index[0]]  = index;
   probe_line[index[0]]   = va[63:6];
@@ -144,7 +145,7 @@ task automatic case_list_walk();
 
   // ops of another index or generation release nothing
   probe(index ^ 9'h002, ctx_gen, node_addr(50));
-  probe(index, ctx_gen + 4'd1, node_addr(50));
+  probe(index, ctx_gen + 1'b1, node_addr(50));
   idle(100);
   check(read_log.size() == reads_at_limit + 3, "list: foreign probes release no hop");
 
@@ -1238,7 +1239,8 @@ task automatic case_random_walks();
             index, 0
         ) != 1) begin
       bad++;
-      foreach (want[k]) if (k < read_log.size() && read_log[k] != want[k]) begin
+      foreach (want[k])
+      if (k < read_log.size() && read_log[k] != want[k]) begin
         $display("first difference at read %0d: %h, want %h", k, read_log[k], want[k]);
         break;
       end

@@ -265,7 +265,7 @@ module tb_chase;
     logic [63:0] va;
     logic ok;
     logic [11:0] pf_id;
-    logic [3:0] gen;
+    logic [`MPF_GEN_W-1:0] gen;
     logic [4:0] owner;
     logic [2:0] owner_gen;
   } item_t;
@@ -398,7 +398,7 @@ module tb_chase;
   task automatic start(input int limit);
     rst_n = 1'b0;
     hop_limit = limit[`MPF_HOP_W-1:0];
-    ctx_gen = 4'd1;
+    ctx_gen = `MPF_GEN_W'd1;
     clear_inputs();
     xreq_valid = 1'b0;
     xnote_valid = 1'b0;
@@ -443,8 +443,8 @@ module tb_chase;
   } slots_t;
 
   task automatic allocate(input int lane, input logic [1:0] kind, input logic [8:0] index,
-                          input logic [3:0] gen, input logic [63:0] va, input logic [2:0] funct3,
-                          input slots_t slots);
+                          input logic [`MPF_GEN_W-1:0] gen, input logic [63:0] va,
+                          input logic [2:0] funct3, input slots_t slots);
     alloc_valid[lane] = 1'b1;
     alloc_kind[lane] = kind;
     alloc_index[lane] = index;

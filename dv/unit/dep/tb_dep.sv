@@ -351,7 +351,7 @@ module tb_dep;
         expect_equal($sformatf("rec%0d funct3", k), m_rec_funct3[k*3+:3], exp_rec[k].funct3);
         expect_equal($sformatf("rec%0d int", k), m_rec_int[k], exp_rec[k].is_int);
         expect_equal($sformatf("rec%0d stamp", k), m_rec_stamp[k*10+:10], exp_rec[k].stamp);
-        expect_equal($sformatf("rec%0d gen", k), m_rec_gen[k*4+:4], ref_gen);
+        expect_equal($sformatf("rec%0d gen", k), m_rec_gen[k*`MPF_GEN_W+:`MPF_GEN_W], ref_gen);
         expect_equal($sformatf("rec%0d obs valid", k), m_rec_obs_valid[k], exp_rec[k].obs_valid);
         if (exp_rec[k].obs_valid) begin
           observations++;
@@ -569,7 +569,7 @@ module tb_dep;
     set_lane(0, enc_load(5'd6, 5'd5, 3'd3), 64'h0000_0000_0002_0100, 2'b00);
     set_lane(1, enc_load(5'd7, 5'd6, 3'd3), 64'h0000_0000_0002_0200, 2'b00);
     step();
-    expect_equal("switch gen", m_rec_gen[3:0], 4'd1);
+    expect_equal("switch gen", m_rec_gen[`MPF_GEN_W-1:0], `MPF_GEN_W'd1);
     expect_equal("switch cleared obs", m_rec_obs_valid[0], 1'b0);
     expect_equal("switch own group obs", m_rec_obs_valid[1], 1'b1);
     expect_equal("switch own group stamp", m_rec_obs_stamp[10+:10], stamp_next);
@@ -578,7 +578,7 @@ module tb_dep;
     step();
     idle_inputs();
     step();
-    expect_equal("two switches", m_ctx_gen, 4'd2);
+    expect_equal("two switches", m_ctx_gen, `MPF_GEN_W'd2);
     finish_test("switch_with_group", 100);
   endtask
 

@@ -14,6 +14,7 @@ const int kEntries = 512;
 const int kSlots = 4;
 const int kAlphas = 4;
 const int kObEntries = 16;
+const int kGenBits = 6;
 const int64_t kUnusable = -(int64_t(1) << 47);
 
 struct Record {

@@ -205,8 +205,8 @@ class Bench {
       if (get(dut->m_cand_valid, b, 1)) {
         got[b].cand.push_back({get(dut->m_cand_va, b * 64, 64), bool(get(dut->m_cand_va_ok, b, 1)),
                                uint16_t(get(dut->m_cand_pf_id, b * 12, 12))});
-        got_cand_gen[b].push_back(int(get(dut->m_cand_gen, b * 4, 4)));
-        if (int(get(dut->m_cand_gen, b * 4, 4)) != gen) bad_gen++;
+        got_cand_gen[b].push_back(int(get(dut->m_cand_gen, b * kGenBits, kGenBits)));
+        if (int(get(dut->m_cand_gen, b * kGenBits, kGenBits)) != gen) bad_gen++;
         any = 1;
       }
       if (get(dut->m_alloc_valid, b, 1)) {
@@ -223,13 +223,13 @@ class Bench {
           a.beta[s] = sext(get(dut->m_alloc_slot_beta, (b * 4 + s) * 48, 48), 48);
         }
         got[b].alloc.push_back(a);
-        if (int(get(dut->m_alloc_gen, b * 4, 4)) != gen) bad_gen++;
+        if (int(get(dut->m_alloc_gen, b * kGenBits, kGenBits)) != gen) bad_gen++;
         any = 1;
       }
       if (get(dut->m_probe_valid, b, 1)) {
         got[b].probe.push_back(
             {uint16_t(get(dut->m_probe_index, b * 9, 9)), get(dut->m_probe_line, b * 58, 58)});
-        if (int(get(dut->m_probe_gen, b * 4, 4)) != gen) bad_gen++;
+        if (int(get(dut->m_probe_gen, b * kGenBits, kGenBits)) != gen) bad_gen++;
         any = 1;
       }
       if (get(dut->m_ra_valid, b, 1)) {
@@ -254,7 +254,7 @@ class Bench {
     for (size_t t = 0; t < total; t++) {
       clear_inputs();
       if (int(t) == switch_at) {
-        gen = (gen + 1) & 15;
+        gen = (gen + 1) & ((1 << kGenBits) - 1);
         dut->ctx_switch = 1;
         dut->ctx_gen = gen;
       }

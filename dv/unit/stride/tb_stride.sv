@@ -15,7 +15,7 @@ module tb_stride;
     bit valid;
     int unsigned hash;
     logic [63:0] va;
-    logic [3:0] gen;
+    logic [`MPF_GEN_W-1:0] gen;
   } rec_t;
 
   typedef struct {
@@ -31,7 +31,7 @@ module tb_stride;
     logic [63:0] va;
     bit ok;
     logic [11:0] pf_id;
-    logic [3:0] gen;
+    logic [`MPF_GEN_W-1:0] gen;
   } cand_t;
 
   logic clk = 1'b0;
@@ -61,7 +61,7 @@ module tb_stride;
       .ctrl_stride_en  (1'b1),
       .ctrl_d          (ctrl_d),
       .ctx_switch      (1'b0),
-      .ctx_gen         (4'd0),
+      .ctx_gen         (`MPF_GEN_W'd0),
       .s_rec_valid     (s_rec_valid),
       .s_rec_hash      (s_rec_hash),
       .s_rec_va        (s_rec_va),
@@ -241,7 +241,8 @@ module tb_stride;
     return c;
   endfunction
 
-  function automatic rec_t mk(int unsigned hash, logic [63:0] va, logic [3:0] gen = 4'd1);
+  function automatic rec_t mk(int unsigned hash, logic [63:0] va,
+                              logic [`MPF_GEN_W-1:0] gen = `MPF_GEN_W'd1);
     rec_t r;
     r.valid = 1'b1;
     r.hash = hash & 16'hffff;
@@ -779,7 +780,7 @@ module tb_stride;
         if (rnd() % 4 < rate) begin
           int i = rnd() % npc;
           c.rec[l] = pc_next(i);
-          c.rec[l].gen = 4'(rnd());
+          c.rec[l].gen = `MPF_GEN_W'(rnd());
           if (rnd() % 32 == 0) pcs[i].va += rnd() % 4096;
         end
         if (rnd() % 8 == 0) begin

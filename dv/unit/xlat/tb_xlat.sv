@@ -132,7 +132,7 @@ module tb_xlat;
   // test state
   int cur_asid;
   int epoch;
-  int asid_of_gen[16];
+  int asid_of_gen[1<<`MPF_GEN_W];
   longint cnt_total[NUM_CNT];
   int errors;
   int passed;
@@ -186,7 +186,7 @@ module tb_xlat;
 
   function automatic outcome_t reference(input int src, input logic [63:0] va, input logic va_ok,
                                          input logic [2:0] funct3, input logic [11:0] pf_id,
-                                         input logic [3:0] gen);
+                                         input logic [`MPF_GEN_W-1:0] gen);
     logic [35:0] vpn;
     logic [3:0] rxuc;
     logic canon;
@@ -212,7 +212,7 @@ module tb_xlat;
 
   function automatic string key(input logic [1:0] rtype, input logic [63:0] va,
                                 input logic [11:0] pf_id, input logic [7:0] read_id,
-                                input logic [3:0] gen);
+                                input logic [`MPF_GEN_W-1:0] gen);
     return $sformatf("%0d:%h:%h:%h:%h", rtype, va[63:3], pf_id, read_id, gen);
   endfunction
 
@@ -242,7 +242,7 @@ module tb_xlat;
 
   task automatic note_injection(input int src, input logic [63:0] va, input logic va_ok,
                                 input logic [2:0] funct3, input logic [11:0] pf_id,
-                                input logic [7:0] read_id, input logic [3:0] gen);
+                                input logic [7:0] read_id, input logic [`MPF_GEN_W-1:0] gen);
     outcome_t o;
     logic [1:0] rtype;
     string k;
@@ -278,10 +278,10 @@ module tb_xlat;
   task automatic drive_random(input int stale_pct);
     logic [63:0] va;
     logic ok;
-    logic [3:0] gen;
+    logic [`MPF_GEN_W-1:0] gen;
     int id;
     idle_inputs();
-    gen = ($urandom_range(99) < stale_pct) ? ctx_gen - 4'd1 : ctx_gen;
+    gen = ($urandom_range(99) < stale_pct) ? ctx_gen - 1'b1 : ctx_gen;
     if ($urandom_range(99) < rate_vread) begin
       id = free_read_id();
       if (id >= 0) begin
@@ -312,7 +312,7 @@ module tb_xlat;
         s_direct_va[l*64+:64] = va;
         s_direct_va_ok[l] = ok;
         s_direct_pf_id[l*12+:12] = {1'b1, 11'($urandom)};
-        s_direct_gen[l*4+:4] = gen;
+        s_direct_gen[l*`MPF_GEN_W+:`MPF_GEN_W] = gen;
         note_injection(2, va, ok, 3'd0, s_direct_pf_id[l*12+:12], 8'd0, gen);
       end
     end
@@ -447,7 +447,7 @@ module tb_xlat;
 
   task automatic context_switch();
     // the dependence unit raises the pulse with the new generation already visible
-    ctx_gen = ctx_gen + 4'd1;
+    ctx_gen = ctx_gen + 1'b1;
     cur_asid = (cur_asid + 7) & 16'hffff;
     s_ctx_asid = 16'(cur_asid);
     asid_of_gen[ctx_gen] = cur_asid;
@@ -620,7 +620,7 @@ module tb_xlat;
     s_direct_va[63:0] = va;
     s_direct_va_ok[0] = 1'b1;
     s_direct_pf_id[11:0] = 12'h801;
-    s_direct_gen[3:0] = ctx_gen;
+    s_direct_gen[`MPF_GEN_W-1:0] = ctx_gen;
     note_injection(2, va, 1'b1, 3'd0, 12'h801, 8'd0, ctx_gen);
   endtask
 
@@ -913,7 +913,7 @@ module tb_xlat;
     vpn_base = 32'h100;
     cur_asid = 16'h0123;
     s_ctx_asid = 16'h0123;
-    ctx_gen = 4'd3;
+    ctx_gen = `MPF_GEN_W'd3;
     asid_of_gen[3] = cur_asid;
     defaults();
     idle_inputs();
