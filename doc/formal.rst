@@ -8,6 +8,12 @@ bank (``mpf_link_queue``), the candidate and notice queues of ``mpf_xlat``
 (``mpf_req_filter``). Each is proved with SymbiYosys against a reference
 queue or window written from ``link.rst``, ``xlat.rst`` and ``req.rst``.
 
+Two units hold ownership that simulation rarely stresses. The read table and
+waiter table of ``mpf_req`` must answer every value read once, and the chain
+tracker ``mpf_chase`` must give each allocation one entry, each producer one
+hop entry, each entry one read in flight, and end every entry within its
+lifetime. Both are proved at the reduced sizes of ``MPF_SMALL``.
+
 Method
 ------
 
@@ -23,6 +29,23 @@ the proof, so the proofs need no invariant on internal registers.
 A proof is unbounded when the module's parameters allow a small size and
 ``abc pdr`` closes it. Otherwise a bounded model check from reset is run to
 the depth given in the table, and nothing is claimed beyond it.
+
+The read-table and chase proofs read the RTL with ``MPF_SMALL`` defined, so
+``mpf_chase`` has 16 entries, and ``mpf_req`` keeps its 16 read-table
+entries and four value-buffer lines and serves 16 chase entries through a
+filter of 16 lines. For ``mpf_req`` the harness also includes
+``dv/formal/req_read_defs.vh`` ahead of the RTL, which narrows the physical
+and virtual lines to 3 bits, the word to 2 bits, the answered line to 16 bits
+and ``pf_id`` to 2 bits. The lines are compared only for equality, so the
+narrow lines make every hit and miss reachable without changing the control.
+``mpf_chase`` hashes fixed VA bits (47:0), so its widths stay as built.
+
+The lifetime proof is the one proof that looks inside a module. A checker is
+bound into ``mpf_chase`` and reads the entry fields that ``chase.rst``
+specifies (state, ending, age and the lifetime count), the register of the
+entry being sent and the entry of each engine stage. It is proved by
+k-induction (``smtbmc yices``, three steps), so it holds in every reachable
+state and not only near reset.
 
 Proofs
 ------
@@ -65,6 +88,48 @@ Proofs
      - As above.
      - 64 entries, 50-bit lines
      - bounded, depth 6, pass
+   * - ``req_read_safety``
+     - Every word on ``m_word`` and every notice on ``m_rnote`` goes to a
+       chase entry that has an unanswered value read or local read of the
+       current generation, with that read's ``owner_gen``, and no entry gets
+       a word and a notice in one cycle, so no read is answered twice. A
+       value read never leaves on ``m_l2_req`` with a tag that an earlier
+       read still holds at the L2. Every L2 answer is counted once,
+       ``DROP_L2_ERR`` for an error answer to a live read and
+       ``DROP_RSP_UNMATCHED`` for any answer that matches no live read or
+       matches a stale one, and ``ISSUE_VREAD`` once per value read accepted.
+     - ``MPF_SMALL`` (16 read-table entries, 16 chase entries, 4 buffer
+       lines, 16 filter lines), 3-bit lines
+     - unbounded, pass
+   * - ``req_read_progress``
+     - No waiter is lost. After two cycles in which no read was accepted, no
+       request waited in the output queue and no value read was out at the
+       L2, a word or a notice leaves in every cycle while any read is still
+       unanswered.
+     - as above
+     - bounded, depth 8, pass
+   * - ``chase_entry``
+     - No two live hop entries (``m_hop_valid``) hold the same producer
+       index. Every hop entry that becomes live comes from a hop allocation
+       or grant of the previous cycle for that producer that no live entry
+       held. Every allocation of the current generation that needs an entry
+       takes exactly one or is counted once, so new hop entries plus
+       ``RUNAHEAD`` plus ``DROP_CHASE_FULL`` equal those allocations. A
+       value read or local read never leaves for an entry that already has a
+       read out, and the two never leave for one entry in the same cycle.
+     - ``MPF_SMALL`` (16 entries, 8 producers), full VA and payload widths
+     - bounded, depth 8, pass
+   * - ``chase_life``
+     - The lifetime count advances by one every cycle. A live entry that stays
+       allocated ages by one at its tick (count equal to twice its index)
+       and keeps its age otherwise, and a new entry starts at age 0. A live
+       entry that takes its tick at age 63 is ending or free in the next
+       cycle. An ending entry that is not in SENDING or BUSY is free in the
+       next cycle, and SENDING lasts one cycle. The entry being sent is in
+       SENDING, every engine stage holds a BUSY entry, no two stages hold the
+       same entry, and every BUSY entry is in a stage.
+     - ``MPF_SMALL`` (16 entries)
+     - unbounded (k-induction, 3 steps), pass
 
 All results were measured with ``make formal``. Each proof must finish within
 ``FORMAL_TIMEOUT`` (300 s). The proofs run in parallel, the longest
@@ -101,6 +166,21 @@ Harness assumptions
      - The watched line is one arbitrary line, fixed for the whole trace.
        Every other input is free, except that the narrow-line task has one
        reset and an insert in every cycle.
+   * - ``req_read_*``
+     - A chase entry sends no value read or local read of the current
+       generation while its previous one is unanswered, and the two inputs
+       never carry the same entry in one cycle. ``mpf_chase`` keeps this by
+       draining an entry that timed out before it is allocated again. L2
+       answers, their tags, lines and errors, and every other input are free.
+   * - ``chase_*``
+     - ``ctx_gen`` changes exactly in the cycles of ``ctx_switch``. The two
+       allocation lanes never carry the same producer index in one cycle,
+       because each lane serves one link bank. A word or notice comes only
+       for a read still out, with its owner and ``owner_gen``, at most one
+       per entry in a cycle, and reads that left before a switch are never
+       answered, as ``interface.rst`` states for mpf_xlat and mpf_req.
+       Probes, payloads, VAs, words, ``m_lread_ready`` and the hop limit are
+       free. The lifetime proof runs under the same assumptions.
 
 What is left out
 ----------------
@@ -119,20 +199,44 @@ What is left out
   is not excluded. The use of the filter by ``mpf_req``
   (the order of checks, the insert of every request that enters the output
   queue) is outside the module and is checked by ``mpf_req_checker``.
-* No progress bound has been proved. The order proof of ``link_queue`` shows
-  that an op leaves after at most ``DEPTH - 1`` pops of older ops, so with the
-  bank taking one op per cycle it waits at most 31 cycles at full size, but
-  the rate of pops is not proved here.
-* The chase tracker, the read table of ``mpf_req`` and the miss queue of
-  ``mpf_xlat`` have no proof.
+* The order proof of ``link_queue`` shows that an op leaves after at most
+  ``DEPTH - 1`` pops of older ops, so with the bank taking one op per cycle
+  it waits at most 31 cycles at full size, but the rate of pops is not
+  proved here.
+* ``req_read_safety`` checks owners and generations, not the word itself,
+  and it runs at 16 chase entries rather than 32. The case of a newer read
+  of one entry that replaces an unanswered one (allowed by ``req.rst``
+  after a chase timeout) is excluded by the assumption above.
+* ``req_read_progress`` stops at 8 cycles, which covers reads answered from
+  the filter, the read table and a short L2 round trip, but not a full
+  value buffer or 16 waiters on one line. ``abc pdr`` did not close it in
+  15 minutes at these sizes. The random run checks it, and the stronger
+  statement that every read is answered within ``OWNERS + 4`` quiet cycles,
+  at full size.
+* ``chase_entry`` stops at 8 cycles, which reaches allocations, grants,
+  coalesced reads and answers but no timeout, drain or park. ``abc pdr``
+  did not close it in 15 minutes. For a run-ahead allocation the taking of
+  an entry is seen only through ``RUNAHEAD``, so two run-ahead allocations
+  sharing one entry would pass. The same fault on hop allocations fails the
+  proof.
+* ``chase_life`` proves the steps of the lifetime bound: an entry is freed
+  within one cycle of its 64th tick unless it is sending or in the engine.
+  With one tick every 64 cycles this gives the 4,096-cycle bound of
+  ``chase.rst``. How long an entry stays in BUSY is not proved, so the
+  bound is not closed for an entry ended in the engine. The checker
+  asserts at most 31 cycles in BUSY in simulation only, and the random run
+  has no entry that reaches its 64th tick.
+* The miss queue of ``mpf_xlat`` has no proof.
 
 Concurrent assertions
 ---------------------
 
 Each proved property is also written as concurrent SVA in a checker bound to
 the module: ``dv/formal/link_queue_props.sv``,
-``dv/formal/xlat_queue_props.sv`` and ``dv/formal/req_filter_props.sv``. The
-first two reuse the shadow models of the proofs. The filter checker keeps the
+``dv/formal/xlat_queue_props.sv``, ``dv/formal/req_filter_props.sv``,
+``dv/formal/req_read_props.sv``, ``dv/formal/chase_entry_props.sv`` and
+``dv/formal/chase_life_props.sv``. All but the filter checker reuse the
+shadow models of the proofs. The filter checker keeps the
 last 64 inserted lines itself, so it checks every lookup rather than one
 watched line. The assumption of the link queue is an ``assume property``,
 which Verilator checks like an assertion.
@@ -145,6 +249,18 @@ so that the queues fill and drain, and reset and clear are asserted at
 random. The run fails when an assertion fails, and also when the stimulus
 never produced a full-queue drop, a double push, a verdict write, a bypass
 pop, or both filter hits and misses.
+
+The same run drives a full-size ``mpf_req`` (32 chase entries) and
+``mpf_chase`` (32 entries). Value reads, local reads and prefetches go to
+``mpf_req`` over 160 lines, with stale generations, switches and flushes, and
+an L2 model answers each issued read after 1 to 20 cycles, with errors and
+stray answers. A 200-cycle stretch without new reads every 2,000 cycles lets
+every waiter drain. ``mpf_chase`` gets allocations of all three kinds for six
+producers per lane, probes, and answers on the three answer inputs 2 to 90
+cycles after each read. The run also fails when it never produced a word, a
+notice, an L2 error, an unmatched answer, a drained stretch, a chase read or
+answer, two live hop entries at once or ``DROP_CHASE_FULL``. It prints the
+number of ``CHASE_LIFETIME`` ends, which is 0 with seed 11.
 
 Running
 -------

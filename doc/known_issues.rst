@@ -48,9 +48,13 @@ Sign-off
        waived row ``m24`` rests on the written argument in the table.
    * - Formal depth
      - The recent-line filter proofs are bounded (140 cycles with 2-bit
-       lines, 6 cycles at full width). No progress bound is proved for the
-       chain tracker or the read table. The chase lifetime bound is checked
-       by a concurrent assertion in simulation only.
+       lines, 6 cycles at full width). The read-table progress proof and the
+       chase entry proof are bounded at 8 cycles, because ``abc pdr`` did not
+       close them in 15 minutes, so no timeout, drain, park or full value
+       buffer is reached in them. The lifetime proof leaves the time an
+       entry spends in BUSY unproved, so the 4,096-cycle bound is closed
+       formally only for entries ended outside the engine. All proofs run at
+       the ``MPF_SMALL`` sizes (16 chase entries).
 
 Design
 ------

@@ -13,7 +13,7 @@ narrow_line: abc bmc3
 
 [script]
 full_width: read_slang -I . mpf_req_filter.v req_filter_window.sv req_filter_formal.sv --top req_filter_formal
-narrow_line: read_slang -I . -G DENSE=1 -D MPF_DEFS_VH -D MPF_PA_LINE_W=2 -D MPF_FILTER_ENTRIES=64 mpf_req_filter.v req_filter_window.sv req_filter_formal.sv --top req_filter_formal
+narrow_line: read_slang -I . -G DENSE=1 -D MPF_DEFS_VH -D MPF_PA_LINE_W=2 -D MPF_FILTER_ENTRIES=64 -D MPF_FILTER_IDX_W=6 mpf_req_filter.v req_filter_window.sv req_filter_formal.sv --top req_filter_formal
 prep -top req_filter_formal
 
 [files]
