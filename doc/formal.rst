@@ -23,8 +23,9 @@ the module freely, holds reset in the first cycle and allows a reset in any
 later cycle. A shadow model next to the module takes the same inputs and keeps
 the expected contents, and the harness compares the module's outputs with it
 in immediate assertions, one expression each. Only the shadow and the
-assumptions below are written by hand. The module itself is never opened for
-the proof, so the proofs need no invariant on internal registers.
+assumptions below are written by hand. Except in the lifetime proof below,
+the module itself is never opened for the proof, so the proofs need no
+invariant on internal registers.
 
 A proof is unbounded when the module's parameters allow a small size and
 ``abc pdr`` closes it. Otherwise a bounded model check from reset is run to
@@ -35,8 +36,8 @@ The read-table and chase proofs read the RTL with ``MPF_SMALL`` defined, so
 entries and four value-buffer lines and serves 16 chase entries through a
 filter of 16 lines. For ``mpf_req`` the harness also includes
 ``dv/formal/req_read_defs.vh`` ahead of the RTL, which narrows the physical
-and virtual lines to 3 bits, the word to 2 bits, the answered line to 16 bits
-and ``pf_id`` to 2 bits. The lines are compared only for equality, so the
+and virtual lines to 3 bits, the word to 2 bits, the line data of an answer
+to 16 bits and ``pf_id`` to 2 bits. The lines are compared only for equality, so the
 narrow lines make every hit and miss reachable without changing the control.
 ``mpf_chase`` hashes fixed VA bits (47:0), so its widths stay as built.
 
@@ -97,15 +98,16 @@ Proofs
        read still holds at the L2. Every L2 answer is counted once,
        ``DROP_L2_ERR`` for an error answer to a live read and
        ``DROP_RSP_UNMATCHED`` for any answer that matches no live read or
-       matches a stale one, and ``ISSUE_VREAD`` once per value read accepted.
+       matches a stale one, and ``ISSUE_VREAD`` once per value read that the
+       L2 accepts.
      - ``MPF_SMALL`` (16 read-table entries, 16 chase entries, 4 buffer
        lines, 16 filter lines), 3-bit lines
      - unbounded, pass
    * - ``req_read_progress``
-     - No waiter is lost. After two cycles in which no read was accepted, no
-       request waited in the output queue and no value read was out at the
-       L2, a word or a notice leaves in every cycle while any read is still
-       unanswered.
+     - No waiter is lost. After two cycles in which no request or local read
+       was accepted, no request waited in the output queue and no value read
+       was out at the L2, a word or a notice leaves in every cycle while any
+       read is still unanswered.
      - as above
      - bounded, depth 8, pass
    * - ``chase_entry``
@@ -214,8 +216,9 @@ What is left out
   statement that every read is answered within ``OWNERS + 4`` quiet cycles,
   at full size.
 * ``chase_entry`` stops at 8 cycles, which reaches allocations, grants,
-  coalesced reads and answers but no timeout, drain or park. ``abc pdr``
-  did not close it in 15 minutes. For a run-ahead allocation the taking of
+  coalesced reads and answers but no timeout, drain or park, and not the
+  last free entry (see `Deliberate test bugs`_). ``abc pdr`` did not close
+  it in 12 minutes. For a run-ahead allocation the taking of
   an entry is seen only through ``RUNAHEAD``, so two run-ahead allocations
   sharing one entry would pass. The same fault on hop allocations fails the
   proof.
@@ -227,6 +230,105 @@ What is left out
   asserts at most 31 cycles in BUSY in simulation only, and the random run
   has no entry that reaches its 64th tick.
 * The miss queue of ``mpf_xlat`` has no proof.
+
+Deliberate test bugs
+--------------------
+
+Each new property was shown to fail on a copy of the RTL with one deliberate
+fault, never committed. For the read-table and chase entry proofs the copy of
+the harness kept only the assertion under test, so the result names that
+property. The lifetime proof kept all its assertions, because the helper
+properties are needed for the induction, and the result names the first
+assertion that failed. A k-induction failure means the property no longer
+follows from the three cycles before it, and the proof is then undecided,
+which ``make formal`` counts as a failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Property
+     - Fault
+     - Result
+   * - word to a waiting entry
+     - ``mpf_req``: a waiter keeps its state after its word or notice leaves
+     - fails, trace of 11 cycles
+   * - notice to a waiting entry
+     - as above
+     - fails, trace of 5 cycles
+   * - no word and notice together
+     - ``mpf_req``: ``note_pending`` also set for waiters in word delivery
+     - fails, trace of 6 cycles
+   * - tag free at issue
+     - ``mpf_req``: a flush also frees read-table entries already accepted by
+       the L2
+     - fails, trace of 5 cycles
+   * - ``DROP_L2_ERR``
+     - ``mpf_req``: error answers counted without a live match
+     - fails, trace of 2 cycles
+   * - ``DROP_RSP_UNMATCHED``
+     - ``mpf_req``: answers to stale reads not counted
+     - fails, trace of 4 cycles
+   * - ``ISSUE_VREAD``
+     - ``mpf_req``: every transfer counted as a value read
+     - fails, trace of 3 cycles
+   * - progress
+     - ``mpf_req``: a read that joins a line in the cycle of its answer never
+       takes the answer
+     - fails, trace of 7 cycles
+   * - one hop entry per producer
+     - ``mpf_chase``: a hop allocation ignores a live hop entry of its
+       producer
+     - fails, trace of 3 cycles
+   * - hop entry from an allocation
+     - ``mpf_chase``: ``m_hop_valid`` set for run-ahead entries too
+     - fails, trace of 2 cycles
+   * - allocations accounted
+     - ``mpf_chase``: hop allocations counted as ``RUNAHEAD``
+     - fails, trace of 2 cycles
+   * - allocations accounted
+     - ``mpf_chase``: lane 1 takes the last free entry together with lane 0
+     - passes at depth 8, fails at depth 11 (trace of 10 cycles)
+   * - value read owner free
+     - ``mpf_chase``: an entry goes back to ISSUE after its value read
+     - fails, trace of 6 cycles
+   * - local read owner free
+     - ``mpf_chase``: ``m_lread`` stays valid after it is taken
+     - fails, trace of 3 cycles
+   * - reads for distinct entries
+     - ``mpf_chase``: ``m_vread_owner`` shows the local read's owner while
+       one is pending
+     - passes at depth 8, fails at depth 11 (trace of 8 cycles)
+   * - lifetime count
+     - ``mpf_chase``: the count advances by two
+     - fails, trace of 2 cycles
+   * - age step
+     - ``mpf_chase``: the age never advances
+     - induction fails on this property
+   * - age start
+     - ``mpf_chase``: allocation keeps the old age
+     - fails, trace of 2 cycles
+   * - end at the last tick
+     - ``mpf_chase``: only hop entries end by age
+     - induction fails on this property
+   * - ending entry freed
+     - ``mpf_chase``: an ending entry in PARK is not freed
+     - induction fails on this property
+   * - SENDING for one cycle
+     - ``mpf_chase``: the coalescing stage skips every second pick
+     - induction fails on this property
+   * - entry being sent
+     - ``mpf_chase``: the coalescing stage records the entry after the pick
+     - induction fails on this property
+   * - engine stages BUSY
+     - ``mpf_chase``: a picked entry stays READY
+     - induction fails on this property
+   * - engine stages distinct
+     - ``mpf_chase``: the engine input stays valid after its entry moves on
+     - induction fails on this property
+   * - BUSY entry in a stage
+     - ``mpf_chase``: entry 0 is never loaded into the engine
+     - induction fails on this property
 
 Concurrent assertions
 ---------------------
