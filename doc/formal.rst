@@ -132,11 +132,21 @@ Proofs
        same entry, and every BUSY entry is in a stage.
      - ``MPF_SMALL`` (16 entries)
      - unbounded (k-induction, 3 steps), pass
+   * - ``chase_engine``
+     - ``s_ready`` of ``mpf_chase_engine`` is never low for more than 4
+       cycles in a row, an entry accepted on ``s_valid`` leaves on
+       ``m_done_valid`` within 10 cycles unless a switch clears it, and
+       ``m_done_valid`` never comes without an accepted entry.
+     - ``MPF_SMALL``, free inputs
+     - unbounded, pass
 
 All results were measured with ``make formal``. Each proof must finish within
-``FORMAL_TIMEOUT`` (300 s). The proofs run in parallel, the longest
-(``link_queue`` and ``req_filter_full_width``) took about 90 s each, and the
-whole target two minutes on eight cores.
+``FORMAL_TIMEOUT`` (300 s). With ``NPROC=2`` on a shared machine the whole
+target took 7 min 46 s, the concurrent-assertion run included. The longest
+proofs were ``req_filter_full_width`` (147 s), ``link_queue`` (136 s) and
+``req_read_safety`` (134 s), then ``chase_entry`` (81 s),
+``req_read_progress`` (47 s), ``chase_life`` (23 s) and ``chase_engine``
+(6 s).
 
 The filter has no parameter for its size, so it is checked at its full 64
 entries. Its line width comes from ``MPF_PA_LINE_W`` in ``mpf_defs.vh``. The
@@ -174,15 +184,17 @@ Harness assumptions
        never carry the same entry in one cycle. ``mpf_chase`` keeps this by
        draining an entry that timed out before it is allocated again. L2
        answers, their tags, lines and errors, and every other input are free.
-   * - ``chase_*``
+   * - ``chase_entry``, ``chase_life``
      - ``ctx_gen`` changes exactly in the cycles of ``ctx_switch``. The two
        allocation lanes never carry the same producer index in one cycle,
        because each lane serves one link bank. A word or notice comes only
        for a read still out, with its owner and ``owner_gen``, at most one
-       per entry in a cycle, and reads that left before a switch are never
+       per entry in a cycle, and reads that left up to a switch are never
        answered, as ``interface.rst`` states for mpf_xlat and mpf_req.
        Probes, payloads, VAs, words, ``m_lread_ready`` and the hop limit are
        free. The lifetime proof runs under the same assumptions.
+   * - ``chase_engine``
+     - None beyond reset.
 
 What is left out
 ----------------
@@ -222,13 +234,17 @@ What is left out
   an entry is seen only through ``RUNAHEAD``, so two run-ahead allocations
   sharing one entry would pass. The same fault on hop allocations fails the
   proof.
-* ``chase_life`` proves the steps of the lifetime bound: an entry is freed
-  within one cycle of its 64th tick unless it is sending or in the engine.
-  With one tick every 64 cycles this gives the 4,096-cycle bound of
-  ``chase.rst``. How long an entry stays in BUSY is not proved, so the
-  bound is not closed for an entry ended in the engine. The checker
-  asserts at most 31 cycles in BUSY in simulation only, and the random run
-  has no entry that reaches its 64th tick.
+* ``chase_life`` and ``chase_engine`` prove the steps of the lifetime
+  bound, and the bound itself follows from them by induction over the
+  ticks rather than from one proof. An entry takes its first tick within
+  64 cycles of allocation and one tick every 64 cycles after it, so its
+  64th tick comes at most 4,095 cycles after allocation. In the next cycle
+  it is ending or free. An ending entry outside SENDING and BUSY is freed
+  one cycle later, SENDING lasts one cycle, and a BUSY entry sits in the
+  engine input register or an engine stage, from which it leaves within 4
+  plus 10 cycles. Every entry is therefore freed within 4,112 cycles of its
+  allocation, inside the 4,096 + 32 cycles that ``mpf_chase_checker``
+  asserts. The random run has no entry that reaches its 64th tick.
 * The miss queue of ``mpf_xlat`` has no proof.
 
 Deliberate test bugs
@@ -329,6 +345,17 @@ which ``make formal`` counts as a failure.
    * - BUSY entry in a stage
      - ``mpf_chase``: entry 0 is never loaded into the engine
      - induction fails on this property
+   * - engine input stall
+     - ``mpf_chase_engine``: a continuing hop holds its candidates three
+       cycles instead of two
+     - fails, trace of 10 cycles
+   * - engine pass time
+     - as above
+     - fails, trace of 15 cycles
+   * - engine done from an entry
+     - ``mpf_chase_engine``: ``m_done_valid`` follows the sum stage valid
+       instead of its move
+     - fails, trace of 8 cycles
 
 Concurrent assertions
 ---------------------
@@ -336,8 +363,8 @@ Concurrent assertions
 Each proved property is also written as concurrent SVA in a checker bound to
 the module: ``dv/formal/link_queue_props.sv``,
 ``dv/formal/xlat_queue_props.sv``, ``dv/formal/req_filter_props.sv``,
-``dv/formal/req_read_props.sv``, ``dv/formal/chase_entry_props.sv`` and
-``dv/formal/chase_life_props.sv``. All but the filter checker reuse the
+``dv/formal/req_read_props.sv``, ``dv/formal/chase_entry_props.sv``,
+``dv/formal/chase_life_props.sv`` and ``dv/formal/chase_engine_props.sv``. All but the filter checker reuse the
 shadow models of the proofs. The filter checker keeps the
 last 64 inserted lines itself, so it checks every lookup rather than one
 watched line. The assumption of the link queue is an ``assume property``,

@@ -51,10 +51,10 @@ Sign-off
        lines, 6 cycles at full width). The read-table progress proof and the
        chase entry proof are bounded at 8 cycles, because ``abc pdr`` did not
        close them in 15 minutes, so no timeout, drain, park or full value
-       buffer is reached in them. The lifetime proof leaves the time an
-       entry spends in BUSY unproved, so the 4,096-cycle bound is closed
-       formally only for entries ended outside the engine. All proofs run at
-       the ``MPF_SMALL`` sizes (16 chase entries).
+       buffer is reached in them. The chase lifetime bound is proved as
+       steps (ticks, end at the 64th tick, engine time), and the 4,112-cycle
+       figure is derived from them. All proofs run at the ``MPF_SMALL``
+       sizes (16 chase entries).
 
 Design
 ------

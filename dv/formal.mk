@@ -7,16 +7,17 @@ FORMAL_PROOFS := link_queue:link_queue:-:0 xlat_queue_direct:xlat_queue:direct:0
 	xlat_queue_notice:xlat_queue:notice:0 req_filter_full_width:req_filter:full_width:6 \
 	req_filter_narrow_line:req_filter:narrow_line:140 req_read_safety:req_read:safety:0 \
 	req_read_progress:req_read:progress:8 chase_entry:chase_entry:entry:8 \
-	chase_life:chase_entry:life:0
+	chase_life:chase_entry:life:0 chase_engine:chase_engine:-:0
 
 FORMAL_SVA_BIN := $(FORMAL_DIR)/sva/Vprops_tb
 FORMAL_SVA_SRC := rtl/mpf_link_queue.v rtl/mpf_xlat_queue.v rtl/mpf_req_filter.v rtl/mpf_req.v \
 	rtl/mpf_ram_1r1w.v rtl/mpf_chase_pick.v rtl/mpf_chase_event.v rtl/mpf_chase_engine.v rtl/mpf_chase.v \
 	dv/formal/link_queue_shadow.sv dv/formal/xlat_queue_shadow.sv dv/formal/req_read_shadow.sv \
 	dv/formal/chase_entry_shadow.sv dv/formal/chase_life_shadow.sv \
+	dv/formal/chase_engine_shadow.sv \
 	dv/formal/link_queue_props.sv dv/formal/xlat_queue_props.sv dv/formal/req_filter_props.sv \
 	dv/formal/req_read_props.sv dv/formal/chase_entry_props.sv \
-	dv/formal/chase_life_props.sv \
+	dv/formal/chase_life_props.sv dv/formal/chase_engine_props.sv \
 	dv/formal/props_tb.sv
 
 .PHONY: formal formal-proofs formal-sva
