@@ -41,9 +41,13 @@ Sign-off
        waived row ``m24`` rests on the written argument in the table.
    * - Formal depth
      - The recent-line filter proofs are bounded (140 cycles with 2-bit
-       lines, 6 cycles at full width). No progress bound is proved for the
-       chain tracker or the read table. The chase lifetime bound is checked
-       by a concurrent assertion in simulation only.
+       lines, 6 cycles at full width). The read-table progress proof and the
+       chase entry proof are bounded at 8 cycles, because ``abc pdr`` did not
+       close them in 15 minutes, so no timeout, drain, park or full value
+       buffer is reached in them. The chase lifetime bound is proved as
+       steps (ticks, end at the 64th tick, engine time), and the 4,112-cycle
+       figure is derived from them. All proofs run at the ``MPF_SMALL``
+       sizes (16 chase entries).
 
 Design
 ------
