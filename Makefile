@@ -20,6 +20,7 @@ include dv/formal.mk
 include dv/traces.mk
 include dv/unit.mk
 include dv/mutants.mk
+include dv/gls.mk
 include syn/syn.mk
 
 # lint
