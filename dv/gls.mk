@@ -40,12 +40,12 @@ endef
 gls-rtl: $(GLS_DIR)/rtl/Vtb_top
 	$(call gls_run,$(GLS_DIR)/rtl,rtl-small)
 
-# the same testbench on the netlist, with the ordinary flop model because Verilator has no UDPs
+# the same testbench on the netlist, with plain flop models because Verilator has no UDPs
 gls-test: gls-netlist-check
 	@mkdir -p $(GLS_DIR)/net
 	verilator $(GLS_VFLAGS) -Mdir $(GLS_DIR)/net -Wno-MULTITOP -Wno-UNOPTFLAT -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
 		$(abspath $(GLS_NETLIST)) $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_COMB_CELLS)) \
-		$(GLS_CELL_DIR)/dff.v $(GLS_CELL_DIR)/empty.v -Irtl $(TB_SV) $(abspath $(TB_C)) \
+		$(GLS_CELL_DIR)/dff.v dv/gls/asap7_dff.v $(GLS_CELL_DIR)/empty.v -Irtl $(TB_SV) $(abspath $(TB_C)) \
 		>$(GLS_DIR)/net/build.log 2>&1 || { tail -n 40 $(GLS_DIR)/net/build.log; exit 1; }
 	$(call gls_run,$(GLS_DIR)/net,netlist)
 

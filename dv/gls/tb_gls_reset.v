@@ -154,9 +154,9 @@ module tb_gls_reset;
     idle_level[0] = 2'd2;
     for (index = 0; index < NumControl; index = index + 1) begin
       unknown_count[index] = 0;
-      first_unknown[index] = -1;
+      first_unknown[index] = 0;
       wrong_count[index]   = 0;
-      first_wrong[index]   = -1;
+      first_wrong[index]   = 0;
     end
   end
 
@@ -167,24 +167,30 @@ module tb_gls_reset;
     for (index = 0; index < NumControl; index = index + 1) begin
       if (cycle > ResetCycles && ^control[index] === 1'bx) begin
         unknown_count[index] = unknown_count[index] + 1;
-        if (first_unknown[index] < 0) first_unknown[index] = cycle - ResetCycles;
+        if (first_unknown[index] == 0) first_unknown[index] = cycle;
       end
 
       // valid and ready outputs are low in reset, pslverr excepted
       if (cycle > ResetCycles / 2 && cycle <= ResetCycles && index > 0 && control[index] !== 1'b0)
       begin
         wrong_count[index] = wrong_count[index] + 1;
-        if (first_wrong[index] < 0) first_wrong[index] = cycle - ResetCycles;
+        if (first_wrong[index] == 0) first_wrong[index] = cycle;
       end
 
       // pready may still be low in the first cycle after reset
       if (cycle > ResetCycles + 1 && idle_level[index] != 2'd2 &&
           control[index] !== idle_level[index][0] && ^control[index] !== 1'bx) begin
         wrong_count[index] = wrong_count[index] + 1;
-        if (first_wrong[index] < 0) first_wrong[index] = cycle - ResetCycles;
+        if (first_wrong[index] == 0) first_wrong[index] = cycle;
       end
     end
 
+    if (cycle == 1)
+      $display(
+          "CHECK reset low in cycles 1 to %0d, inputs idle, outputs checked to cycle %0d",
+          ResetCycles,
+          ResetCycles + CheckCycles
+      );
     if (cycle == ResetCycles) rst_n = 1'b1;
     if (cycle == ResetCycles + CheckCycles) finish_check;
   end
@@ -201,7 +207,7 @@ module tb_gls_reset;
         end
         if (wrong_count[index] > 0) begin
           errors = errors + 1;
-          $display("FAIL %0s: wrong level in %0d cycles, first in cycle %0d (0 is the release)",
+          $display("FAIL %0s: not at its specified level in %0d cycles, first in cycle %0d",
                    port_name[index], wrong_count[index], first_wrong[index]);
         end
       end
