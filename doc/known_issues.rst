@@ -51,6 +51,21 @@ Sign-off
        lines, 6 cycles at full width). No progress bound is proved for the
        chain tracker or the read table. The chase lifetime bound is checked
        by a concurrent assertion in simulation only.
+   * - Gate-level runs at the reduced sizes only
+     - The netlist checks use the ``MPF_SMALL`` netlist (``verification.rst``,
+       Gate-level checks). No full-size netlist and no routed netlist has been
+       simulated, and no run is timed with annotated delays.
+   * - Two top-level tests on the netlist
+     - The reference model keeps the full table sizes, so only tests whose
+       working set fits the reduced tables can run on the netlist. Of 30
+       directed and chase tests run on the ``MPF_SMALL`` RTL, 13 pass and 17
+       fail against full-size expectations, and ``make gls-test`` runs
+       ``list_walk`` and ``one_pc_loop``.
+   * - Gate-level X checks at reset only
+     - ``make gls-test`` is two-state, so X propagation in the netlist is
+       checked only by ``make gls-reset``, with idle inputs. Reset under
+       traffic runs on the netlist only in two-state form, and only where a
+       test in ``GLS_TESTS`` does it.
 
 Design
 ------

@@ -875,3 +875,167 @@ Running
 
 ``+VERBOSE`` prints every request, and the environment variable
 ``MPF_MODEL_DEBUG`` prints every link op of the model.
+
+Gate-level checks
+-----------------
+
+The gate-level checks run on a netlist of ``mpf_top`` synthesized at the
+reduced table sizes selected by the define ``MPF_SMALL`` in
+``rtl/mpf_defs.vh``. At those sizes every RAM wrapper keeps its array in
+flops, so the netlist contains standard cells only and no register-file
+macro. ``make gls-synth`` produces it by running ``make synth`` with
+``-DMPF_SMALL`` in ``build/gls-syn/``. The other targets read the netlist
+named by ``GLS_NETLIST``, which defaults to the ``1_2_yosys.v`` of that run
+and can name any netlist of ``mpf_top``, for example one from the layout
+flow. A missing netlist, or one that instantiates a RAM macro, fails the
+target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Target
+     - Build
+     - Pass condition
+   * - ``make gls-rtl``
+     - The top-level testbench and the RTL in Verilator, both with
+       ``MPF_SMALL``, bound checkers included.
+     - Every test in ``GLS_TESTS`` prints its ``PASS`` line.
+   * - ``make gls-test``
+     - The same testbench in Verilator with the netlist in place of the RTL
+       and the ASAP7 cell models. The bound checkers are left out because
+       they reach internal signals.
+     - Every test in ``GLS_TESTS`` prints its ``PASS`` line, so any
+       scoreboard or counter mismatch fails the target.
+   * - ``make gls-reset``
+     - ``dv/gls/tb_gls_reset.v`` in Icarus with the netlist and the ASAP7
+       cell models, every flop starting at X.
+     - Every control output is known after reset and at its specified level
+       (table below).
+
+The reference model implements the full table sizes, so at the reduced sizes
+a test keeps its expectations only when its working set fits the smaller
+tables. ``GLS_TESTS`` lists such tests and defaults to ``list_walk`` and
+``one_pc_loop``. Between them they exercise retire decoding, stride and link
+training, a hop chase with value reads and L2 answers, walks and the
+micro-TLB, the filter and the counter readout over APB.
+
+Verilator does not run UDPs, and the PDK flop models reach ``D`` and ``CLK``
+only through the delayed nets of their timing checks. ``make gls-test``
+therefore models the flops as plain registers (``dff.v`` of the flow for
+``DFFHQN*``, and ``dv/gls/asap7_dff.v`` for ``DFFHQx4``, the only flop of
+the synthesized netlist). Verilator did not finish elaborating the netlist
+with one instance per cell (stopped after 28 minutes), so Yosys first
+replaces every cell by the gates of its PDK model and writes the result with
+the module hierarchy of the netlist kept (``build/gls/net/mpf_top_flat.v``).
+The timing blocks of the models are stripped for this step, because Yosys
+cannot parse them. The run is two-state and every flop starts at a random
+value, as in the RTL tests, so X propagation is checked by ``make gls-reset``
+alone. Neither run is timed, because no delays are annotated.
+
+Reset from X
+~~~~~~~~~~~~
+
+In ``make gls-reset`` the flops are the PDK's own UDP models, which start at
+X, and neither the netlist nor the testbench gives them a value. ``rst_n`` is
+held low for 16 cycles (``GLS_RESET_CYCLES``) with every input at its idle
+level: no retire lane, switch, flush, feedback, answer or APB select,
+``s_ctx_xlat_en`` high, ASID 0 and both ready inputs low. The outputs are
+sampled before every rising edge for 200 cycles after the release
+(``GLS_CHECK_CYCLES``) and in the last 8 cycles of reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Port
+     - Last 8 cycles of reset
+     - After the release, inputs idle
+   * - ``m_l2_req_valid``
+     - 0
+     - 0
+   * - ``m_tlb_req_valid``
+     - 0
+     - 0
+   * - ``m_l2_rsp_ready``
+     - 0
+     - 1
+   * - ``m_tlb_rsp_ready``
+     - 0
+     - 1
+   * - ``s_apb_pready``
+     - 0
+     - 1 from the second cycle
+   * - ``s_apb_pslverr``
+     - not checked
+     - 0 or 1
+
+A port that is X or Z in any cycle after the release fails, even where only
+its level is given. The run prints one ``CHECK`` line per port, a ``FAIL``
+line for every port that was unknown or off its level, and ``PASS
+gls_reset`` only when there is none. A copy of the testbench that never
+asserts ``rst_n`` fails as it should, with both valid outputs X in all 200
+cycles and every valid and ready output off its level during reset.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 18 30
+
+   * - Check
+     - Netlist
+     - Make target
+     - Result
+   * - Synthesis at ``MPF_SMALL``
+     - ``1_2_yosys.v``, hierarchy kept
+     - ``make gls-synth``
+     - 426,714 standard cells (57,719.6 um2), no macro, 54,986 flops, all
+       ``DFFHQx4``. Worst setup slack -207 ps at the slow corner, in
+       ``u_link`` bank 1 from ``ob_op_seq`` to ``s3_obs_fits_reg``.
+   * - ``list_walk``, ``one_pc_loop`` on the RTL at ``MPF_SMALL``
+     - none
+     - ``make gls-rtl``
+     - Both pass.
+   * - Reset from X
+     - ``1_2_yosys.v`` of ``make gls-synth``
+     - ``make gls-reset``
+     - Pass. All six control outputs are known in the 200 cycles after
+       reset and at their specified levels.
+
+The synthesized netlist of the layout flow at ``MPF_SMALL`` is byte for byte
+the same as that of ``make gls-synth``, so the results above hold for it.
+
+The other directed and chase tests were also run once on the RTL at
+``MPF_SMALL`` to find the tests that fit (seed 7, not a make target). They do
+not all fit, because the reference model keeps the full sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Tests
+     - Result at ``MPF_SMALL``
+   * - ``one_pc_loop``, ``list_walk``, ``list_null``, ``list_switch``,
+       ``same_cycle_raw``, ``beta_wrap``, ``noncanon_null``,
+       ``dropped_producer``, ``first_cycle``, ``reset_traffic``,
+       ``reset_request``, ``apb_regs``, ``noise``
+     - Pass.
+   * - ``smoke``, ``latency``, ``four_lane_chain``, ``four_loads``,
+       ``backpressure``, ``one_bank_loop``, ``switch_traffic``,
+       ``switch_inflight``, ``chase_timeout``, ``list_cyclic``,
+       ``stride_change``
+     - Fail on the testbench's 64-line filter window (``FilterWindow`` in
+       ``tb_top.sv``). The filter holds 16 lines at this size, and every
+       repeat printed comes 17 or more requests after the first request of
+       its line.
+   * - ``stride_table``, ``stride_reset``, ``stride_switch``
+     - Fail, because their 44 strided load PCs thrash the 16-entry stride
+       table and no stride prefetch issues.
+   * - ``page_cross``, ``priv_perm``
+     - Fail on stride prefetches (``page_cross``) and on
+       ``OBS_RECOGNIZED`` and ``DROP_OB_PURGE`` (``priv_perm``) that the
+       full-size model does not predict. The cause has not been analysed.
+   * - ``withdraw``
+     - Fails as at the full sizes (``known_issues.rst``).

@@ -40,12 +40,23 @@ endef
 gls-rtl: $(GLS_DIR)/rtl/Vtb_top
 	$(call gls_run,$(GLS_DIR)/rtl,rtl-small)
 
-# the same testbench on the netlist, with plain flop models because Verilator has no UDPs
+# Verilator did not finish elaborating the netlist with one instance per cell, so Yosys first
+# expands every cell into the gates of its PDK model. The timing blocks are stripped because
+# Yosys cannot parse them, and the UDP guards are defined so that the UDPs are skipped.
+GLS_UDP_GUARDS = $(sort $(shell grep -ho '_udp_def_[A-Za-z0-9_]*' $(GLS_COMB_CELLS)))
+GLS_FLAT := $(GLS_DIR)/net/mpf_top_flat.v
+
 gls-test: gls-netlist-check
-	@mkdir -p $(GLS_DIR)/net
-	verilator $(GLS_VFLAGS) -Mdir $(GLS_DIR)/net -Wno-MULTITOP -Wno-UNOPTFLAT -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
-		$(abspath $(GLS_NETLIST)) $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_COMB_CELLS)) \
-		$(GLS_CELL_DIR)/dff.v dv/gls/asap7_dff.v $(GLS_CELL_DIR)/empty.v -Irtl $(TB_SV) $(abspath $(TB_C)) \
+	@mkdir -p $(GLS_DIR)/net $(GLS_DIR)/cells
+	for file in $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_COMB_CELLS)); do \
+		sed -e '/^[[:space:]]*specify[[:space:]]*$$/,/^[[:space:]]*endspecify/d' $$file \
+			>$(GLS_DIR)/cells/$$(basename $$file); \
+	done
+	yosys -q -l $(GLS_DIR)/net/flatten.log -p "read_verilog $(GLS_UDP_GUARDS:%=-D%) \
+		$(GLS_DIR)/cells/*.v $(GLS_CELL_DIR)/dff.v dv/gls/asap7_dff.v $(GLS_CELL_DIR)/empty.v; \
+		read_verilog $(GLS_NETLIST); hierarchy -check -top mpf_top; proc; flatten; opt_clean -purge; \
+		write_verilog -noattr $(GLS_FLAT)"
+	verilator $(GLS_VFLAGS) -Mdir $(GLS_DIR)/net $(GLS_FLAT) $(TB_SV) $(abspath $(TB_C)) \
 		>$(GLS_DIR)/net/build.log 2>&1 || { tail -n 40 $(GLS_DIR)/net/build.log; exit 1; }
 	$(call gls_run,$(GLS_DIR)/net,netlist)
 
