@@ -4,8 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second review of the plan added the cases
-marked R2, and a review of the rewritten chain tracker and stride table the
-cases marked R3. Each row gives the failing case, its severity, the fix now in the
+marked R2, a review of the rewritten chain tracker and stride table the
+cases marked R3, and a review of the link ops that drain across a context
+switch the cases marked R4. Each row gives the failing case, its severity, the fix now in the
 specification, and the test or run that covers it. Tests are named by make
 target and test name (``make test-top-<name>`` runs one top-level test).
 
@@ -221,3 +222,53 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - Both describe the flop table, and ``DROP_STRIDE_QUEUE`` as never
        incremented.
      - ``test-top-drop_stride_queue``
+   * - R4-1
+     - Link ops wait up to about 37 cycles after a context switch. Sixteen
+       switches in consecutive cycles wrapped the 4-bit context generation,
+       and a queued op of the first context then issued its candidates with
+       the new ASID.
+     - medium
+     - The context generation is 6 bits wide (``MPF_GEN_W``), so it cannot
+       wrap while an op drains.
+     - none yet
+   * - R4-2
+     - A stale observation gives way to new ones while its producer op is
+       still queued, and no counter records the loss.
+     - low
+     - Open. A stale entry that gives way, or that the next switch frees,
+       should count as ``DROP_OB_EXPIRE`` (``known_issues.rst``).
+     - none yet
+   * - R4-3
+     - A self-observation of an op that misses its tag is neither applied
+       nor counted.
+     - low
+     - Open. It should count as ``DROP_OB_PURGE`` (``known_issues.rst``).
+     - none yet
+   * - R4-4
+     - An op two switches old was said to apply nothing, but it still
+       applies its own self-observation.
+     - low
+     - ``link.rst`` states that such an op applies only its own
+       self-observation.
+     - document only
+   * - R4-5
+     - A switch arrives with old ops queued in both banks and direct
+       candidates in the buffers.
+     - high
+     - None needed. The ops drain in order, each of their candidates is
+       counted once as ``DROP_STALE``, and no observation reaches a new op.
+     - ``test-unit-link``, ``test-top-drop_stale``
+   * - R4-6
+     - For up to 32 cycles after a switch, new ops are dropped at a bank
+       queue held by old ops whose output is all dropped.
+     - low
+     - None needed. The drops are counted as ``DROP_LINK_QUEUE``, which is
+       the cost of training from the drain.
+     - none yet
+   * - R4-7
+     - An old allocation and a live allocation arrive for the last free
+       chase entry in the same cycle.
+     - medium
+     - None needed. The stale allocation is dropped before the pick, so the
+       live one takes the entry.
+     - none yet

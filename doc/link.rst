@@ -384,7 +384,8 @@ chain-select bits are kept. How the observation buffer serves the draining
 ops is described under `Observation buffer`_.
 
 Two cases train differently. An op more than one switch old finds its
-observations freed by the second switch and applies nothing. The drain takes
+buffered observations freed by the second switch and applies only its own
+self-observation, which travels with its record. The drain takes
 at most about 35 cycles (the queue depth and the pipeline), so this needs two
 switches that close. A stale observation also gives way to a new one when
 the buffer is full, so an old op still queued then no longer finds it.
