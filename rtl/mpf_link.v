@@ -154,8 +154,8 @@ module mpf_link (
     r_obs_stamp_reg <= s_rec_obs_stamp;
   end
 
-  // own observations travel with the op, the rest go to the buffer; records of
-  // an old generation still make ops, which drain and count their candidates stale
+  // own observations travel with the op, the rest go to the buffer
+  // records of an old generation still make ops, which drain and count their candidates stale
   reg [L-1:0] r_self;
   reg [L-1:0] stg_valid;
   always @(*) begin : p_r_self

@@ -290,8 +290,8 @@ module mpf_link_bank #(
     end
 
     // every other visible observation of this producer is stale, an unpaired
-    // self-observation included; the applied ones sit in distinct candidate
-    // entries, so counting them is enough
+    // self-observation included, and the applied ones sit in distinct
+    // candidate entries, so counting them is enough
     cand_count = 5'd0;
     for (i = 0; i <= N; i = i + 1) begin
       cand_count = cand_count + {4'd0, ob_cand[i]};
@@ -380,8 +380,8 @@ module mpf_link_bank #(
     end
   end
 
-  // the generation is compared a cycle early, so that the observation
-  // selection sees a register; a switch in between leaves no entry stale yet
+  // the generation is compared a cycle early so that the observation selection
+  // reads a register, which is safe because a switch marks entries stale only at its end
   always @(posedge clk) begin
     s2_current_reg        <= s1_gen == ctx_gen;
     s2_bypass_reg         <= s1_bypass;
