@@ -423,8 +423,9 @@ Event counts
        buffer cleared by a switch (up to 8 per bank and cycle)
 
 Counts above 7 in one cycle are carried over and reported in later cycles, so
-the totals are exact. ``OBS_RECOGNIZED``, ``DROP_QUEUE_DIRECT``,
-``DROP_FLIP`` and ``DROP_STALE`` leave one cycle after their event and ``DROP_OB_PURGE`` two
+the totals are exact. ``DROP_OB_EXPIRE``, ``OBS_RECOGNIZED``,
+``DROP_QUEUE_DIRECT``, ``DROP_FLIP`` and ``DROP_STALE`` leave one cycle after
+their event and ``DROP_OB_PURGE`` two
 cycles after the op's second stage, because their increments are registered
 to keep the counting off the stage paths.
 

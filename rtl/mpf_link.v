@@ -600,10 +600,20 @@ module mpf_link (
       .out  (stale_out)
   );
 
+  // the expiry count is registered to keep the buffer's insertion logic off the output
+  reg [1:0] expire_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expire_reg <= 2'd0;
+    end else begin
+      expire_reg <= ob_expire;
+    end
+  end
+
   reg [`MPF_NUM_CNT*CW-1:0] cnt_inc;
   always @(*) begin
     cnt_inc = {(`MPF_NUM_CNT * CW) {1'b0}};
-    cnt_inc[`MPF_CNT_DROP_OB_EXPIRE*CW+:CW] = {1'b0, ob_expire};
+    cnt_inc[`MPF_CNT_DROP_OB_EXPIRE*CW+:CW] = {1'b0, expire_reg};
     cnt_inc[`MPF_CNT_DROP_OB_PURGE*CW+:CW] = purge_out;
     cnt_inc[`MPF_CNT_DROP_LINK_QUEUE*CW+:CW] = {1'b0, queue_drops};
     cnt_inc[`MPF_CNT_OBS_RECOGNIZED*CW+:CW] = recognized_out;
