@@ -19,9 +19,9 @@ Sign-off
    * - Second link stage misses 400 MHz
      - In ``make synth-unit UNIT=link`` the path from the op's hash through
        the observation selection and the 68-bit subtraction into the range
-       check has -81 ps, and the inputs ``ctx_gen`` and ``ctx_switch`` reach
-       it with -248 and -191 ps against the 500 ps input budget
-       (``link.rst``, Synthesis). Two restructurings did not close it.
+       check has -97 ps at ``b8e4d76`` (-189 ps at ``5b6bbd9`` and -81 ps at
+       ``61dec99``), and it is the only failing path (``link.rst``,
+       Synthesis). Two restructurings did not close it.
    * - Whole design not timed on the current RTL
      - The last finished ``make synth`` is of ``7bcdd1b``, before the unit
        changes of this release (``synthesis.rst``). It failed by -1,383 ps on

@@ -454,35 +454,46 @@ count of the lower flips, so the four slots do not wait on each other.
 Synthesis
 ---------
 
-.. list-table:: ``make synth-unit UNIT=link SYNTH_HIERARCHICAL=1``, RTL ``61dec99``, slow corner
+.. list-table:: ``make synth-unit UNIT=link SYNTH_HIERARCHICAL=1``, slow corner
    :header-rows: 1
-   :widths: 45 55
+   :widths: 40 30 30
 
    * - Figure
-     - Value
+     - RTL ``61dec99``
+     - RTL ``b8e4d76``
    * - Standard cells, macros
-     - 215,814, 60 (``fakeregfile_128x64``)
-   * - Standard cell, macro and total area
-     - 28,707.3, 16,511.3 and 45,218.6 um2
+     - 215,814, 60
+     - 216,481, 60
+   * - Standard cell, macro and total area (um2)
+     - 28,707.3, 16,511.3, 45,218.6
+     - 28,744.6, 16,511.3, 45,255.9
    * - Worst setup slack
-     - -248 ps (input ``ctx_gen`` to ``s3_obs_fits_reg``, after the 500 ps
-       input delay)
+     - -248 ps (input ``ctx_gen`` to ``s3_obs_fits_reg``)
+     - -97 ps (register to register)
    * - Total negative slack
      - -4,132 ps
+     - -403 ps
    * - Register to register
-     - -81 ps (``s2_hash_reg``, named ``ob_op_hash`` in the netlist, to
-       ``s3_obs_fits_reg``)
+     - -81 ps (``s2_hash_reg`` to ``s3_obs_fits_reg``)
+     - -97 ps (same path, bank 1)
    * - Named path ``link compare-and-update loop``
-     - +1,166 ps (``wb_entry_reg`` to ``wb_entry_reg``)
+     - +1,166 ps
+     - +1,162 ps
    * - Second stage, OB registers to ``beta_i`` registers
      - +212 ps (``prod_hash_reg`` to ``s3_obs_beta_reg``)
+     - not measured
    * - Third stage into the flip, allocation and candidate registers
      - +292 ps (``s3_forward_reg`` to ``flip_count_reg``)
+     - not measured
 
-The run takes 21 minutes 43 seconds in Yosys, mapping included. The
-report applies the checks of ``syn/sta.tcl`` to every leaf cell of the
-hierarchical netlist, and the two stage rows use the same worst-path search
-between the register groups named.
+The macros are ``fakeregfile_128x64``. ``s2_hash_reg`` is named
+``ob_op_hash`` in the netlist. Inputs and outputs carry 500 ps of delay.
+
+The run of ``61dec99`` takes 21 minutes 43 seconds in Yosys, mapping
+included, and that of ``b8e4d76`` 30 minutes 54 seconds on a shared machine.
+The report applies the checks of ``syn/sta.tcl`` to every leaf cell of the
+hierarchical netlist, and the two stage rows of ``61dec99`` use the same
+worst-path search between the register groups named.
 
 The second stage, estimated at or over 2.5 ns, is the one failing
 register-to-register path. It runs from the op's hash through the OB
@@ -496,11 +507,18 @@ built as a chain. That test now runs in the third stage (``61dec99``), and
 the path still misses by 81 ps. The inputs ``ctx_gen`` (-248 ps) and
 ``ctx_switch`` (-191 ps) reach the same registers through the staged
 observation's valid bit, and ``ctx_gen`` also reaches the outputs through the
-generation checks (-45 ps against the 500 ps input and output delays). These
-misses are listed in ``known_issues.rst``. Since the old-generation ops
-drain, the staged observation's valid bit no longer depends on ``ctx_gen``
-or ``ctx_switch``, and the stale test of the observation buffer reads
-registers only. This version has not been synthesized.
+generation checks (-45 ps against the 500 ps input and output delays). Since
+the old-generation ops drain, the staged observation's valid bit no longer
+depends on ``ctx_gen`` or ``ctx_switch``, and at ``b8e4d76`` no input or
+output path is among the failing ones. At ``5b6bbd9`` the expiry count was
+still combinational to ``m_cnt_inc`` and missed by 230 ps against the output
+delay, so it is now registered. The second stage still misses, by 189 ps at
+``5b6bbd9`` and 97 ps at ``b8e4d76``, on the same path, which shows how much
+the per-module mapping alone moves it. After the 111 ps clock-to-output
+delay, its report at ``5b6bbd9`` spends about 330 ps in the hash compare,
+500 ps in the rank count and compare, 340 ps in the selection, 180 ps in the
+bank's multiplexer, 990 ps in the subtraction and 220 ps in the range check.
+These misses are listed in ``known_issues.rst``.
 
 Technology mapping of the flattened unit did not finish. The ABC input of
 the previous version held 414,279 AND nodes at 210 levels, with 30,238
