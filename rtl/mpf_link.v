@@ -154,8 +154,8 @@ module mpf_link (
     r_obs_stamp_reg <= s_rec_obs_stamp;
   end
 
-  // own observations travel with the op, the rest go to the buffer; records of
-  // an old generation still make ops, which drain and count their candidates stale
+  // own observations travel with the op, the rest go to the buffer
+  // records of an old generation still make ops, which drain and count their candidates stale
   reg [L-1:0] r_self;
   reg [L-1:0] stg_valid;
   always @(*) begin : p_r_self
@@ -600,10 +600,20 @@ module mpf_link (
       .out  (stale_out)
   );
 
+  // the expiry count is registered to keep the buffer's insertion logic off the output
+  reg [1:0] expire_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expire_reg <= 2'd0;
+    end else begin
+      expire_reg <= ob_expire;
+    end
+  end
+
   reg [`MPF_NUM_CNT*CW-1:0] cnt_inc;
   always @(*) begin
     cnt_inc = {(`MPF_NUM_CNT * CW) {1'b0}};
-    cnt_inc[`MPF_CNT_DROP_OB_EXPIRE*CW+:CW] = {1'b0, ob_expire};
+    cnt_inc[`MPF_CNT_DROP_OB_EXPIRE*CW+:CW] = {1'b0, expire_reg};
     cnt_inc[`MPF_CNT_DROP_OB_PURGE*CW+:CW] = purge_out;
     cnt_inc[`MPF_CNT_DROP_LINK_QUEUE*CW+:CW] = {1'b0, queue_drops};
     cnt_inc[`MPF_CNT_OBS_RECOGNIZED*CW+:CW] = recognized_out;
