@@ -193,7 +193,7 @@ class Bench {
     put(dut->s_rec_funct3, lane * 3, 3, r.funct3);
     put(dut->s_rec_int, lane, 1, r.is_int);
     put(dut->s_rec_stamp, lane * 10, 10, r.stamp);
-    put(dut->s_rec_gen, lane * 4, 4, gen);
+    put(dut->s_rec_gen, lane * kGenBits, kGenBits, gen);
     put(dut->s_rec_obs_valid, lane, 1, r.obs_valid);
     put(dut->s_rec_obs_hash, lane * 16, 16, r.obs_hash);
     put(dut->s_rec_obs_stamp, lane * 10, 10, r.obs_stamp);
