@@ -93,12 +93,12 @@ per entry.
      - Lifetime ticks since allocation. See `Lifetime`_.
    * - ending
      - 1
-     - Set when an entry is ended while it is in SENDING or BUSY. See
-       `Walk check`_.
+     - Set when an entry is ended by a probe or by its age, until it is
+       freed. See `Ending an entry`_.
    * - drain
      - 1
-     - Set in a FREE entry whose read was abandoned by a timeout and is not
-       yet answered. See `Timeouts`_.
+     - Set in a FREE entry whose read was abandoned by a timeout or an end
+       and is not yet answered. See `Timeouts`_.
 
 Entry states
 ------------
@@ -141,7 +141,7 @@ Entry states
      - ISSUE once the hop count is below the hop limit.
 
 Any state other than FREE, SENDING and BUSY leaves to FREE in the cycle after
-the entry is ended by a probe or by its age (see `Walk check`_).
+the entry is ended by a probe or by its age (see `Ending an entry`_).
 
 Timeouts
 --------
@@ -164,7 +164,9 @@ Allocation
 ----------
 
 Allocations arrive valid-only on two lanes. Lane 0 takes the lowest free
-entry and lane 1 the highest. An allocation whose generation differs from
+entry and lane 1 the highest, so the two lanes never take the same entry. When
+both lanes need an entry and exactly one is free, lane 0 takes it and lane 1's
+allocation is dropped. An allocation whose generation differs from
 ``ctx_gen`` is dropped (``DROP_STALE``), and an allocation that needs an entry
 and finds none free is dropped (``DROP_CHASE_FULL``). ``RUNAHEAD`` counts the
 run-ahead allocations taken.
@@ -177,8 +179,9 @@ hop (see `Hop chase`_). Otherwise it starts a hop chase from its VA, whatever
 its kind. The first rule keeps the ops that reach the last link stage within
 two cycles of a hop-allocating op, before ``m_hop_valid`` shows the new
 entry, from starting a second chase. The second restarts a chase in the cycle
-after an op has ended it (see `Walk check`_). An allocation of the new generation in the cycle of a context switch is taken
-after the entries are cleared.
+after an op has ended it (see `Walk check`_). An allocation of the new
+generation in the cycle of a context switch is taken after the entries are
+cleared.
 
 Read issue
 ----------
@@ -274,13 +277,52 @@ no live entry and starts a new chase from the op's self-link candidate. The
 link bank sends a grant from every op of a self-link producer with an active
 chase, parked or not.
 
-An entry ended by a probe or by its age is marked ending and leaves the
-live set in the next cycle. It is freed in that cycle, or, when it is in SENDING
-or BUSY, in the first cycle after that step. An ending entry is not picked
-for a read, a local read or the engine, and its engine result frees it. An
-entry freed from WAIT is drained as after a timeout. A probe or age end in
-the cycle of a notice, a timeout or a stage-3 end of the same entry is not
-counted, so every end has one reason.
+Ending an entry
+---------------
+
+An entry ended by a probe or by its age is marked ending and leaves the live
+set in the next cycle. An ending entry is not picked for a read, a local read
+or the engine. What happens next depends on its state in that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - State
+     - Result
+   * - SENDING
+     - The read is still sent (value read or follow), and the entry moves to
+       WAIT or FOLLOW as usual. It is freed from there in the next cycle.
+   * - WAIT
+     - Freed. The entry is drained (see `Timeouts`_) unless its word or
+       notice is taken in the cycle it is freed, which cancels the drain.
+   * - BUSY
+     - The engine finishes the word and sends its candidates. The result
+       frees the entry, with no next hop and no cycle or read-limit end.
+   * - Any other
+     - Freed, with no drain because no read of the entry is outstanding.
+
+The SENDING case keeps the read's answer tied to a drained entry. Freeing
+the entry at once would let its 3-bit entry generation wrap while the read
+waits behind a slow walk, and a later chase in the entry could then take the
+old word. The WAIT case never drains an entry that has its answer, because
+no second answer will come to release it.
+
+Every chase end is counted once, under one of ``DROP_TIMEOUT``,
+``CHASE_CYCLE``, ``CHASE_LIFETIME`` and ``CHASE_OFFWALK``, or under the drop
+reason of a notice, which the unit that dropped the read counts. Ends that
+meet in one cycle are taken in this order, and only the first is counted:
+
+#. a notice taken by the entry,
+#. a timeout,
+#. a cycle or read-limit end in stage 3,
+#. a probe off the walk,
+#. the 64th lifetime tick.
+
+A word taken in the cycle of a probe or age end is kept, and the entry ends
+as in the table. An entry that is already ending counts nothing more, so a
+stage-3 result of an entry ended in BUSY is neither a cycle nor a read-limit
+end.
 
 Cycle and read limit
 --------------------
@@ -369,16 +411,52 @@ Counters
 Assertions
 ----------
 
-``rtl/sva/mpf_chase_checker.sv`` checks that no entry stays in a timed state
-for more than ``CHASE_TIMEOUT`` cycles, and that an entry moves to READY only
-on a word whose ``owner_gen`` equals the one its own read left with (tracked by
-the checker from ``m_vread`` and ``m_lread``) and never from FREE. It also
-checks that a value read or local read never leaves with an owner and
-``owner_gen`` still carried by an unanswered read. Two further assertions
-bound the lifetime and the hop chases: no entry stays out of FREE for more
-than 4,096 + 32 cycles (the 32 cover a read or an engine step finished after
-the end), and no two live hop entries share a producer index and context
-generation.
+The checker ``rtl/sva/mpf_chase_checker.sv`` is bound to ``mpf_chase`` and
+holds these concurrent assertions. The checker tracks the ``owner_gen`` of
+each entry's last read from ``m_vread`` and ``m_lread``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Rule
+   * - ``a_entry_bounded``
+     - No entry stays in a timed state for more than ``CHASE_TIMEOUT``
+       cycles.
+   * - ``a_entry_lifetime``
+     - No entry stays out of FREE for more than 4,096 + 32 cycles. The 32
+       cover a read or an engine step finished after the end.
+   * - ``a_one_hop_per_producer``
+     - No two live hop entries share a producer index and context
+       generation.
+   * - ``a_word_own_generation``
+     - An entry moves to READY only on a word whose ``owner_gen`` equals
+       that of its own read.
+   * - ``a_word_not_to_free``
+     - A word for a FREE entry never moves it to READY.
+   * - ``a_vread_id_unique``, ``a_lread_id_unique``
+     - A value read or local read never leaves with an owner and
+       ``owner_gen`` still carried by an unanswered read.
+   * - ``a_sending_completes``
+     - An entry in SENDING moves to FOLLOW, or to WAIT with its value read
+       on ``m_vread`` in the next cycle, whether or not it is ending.
+   * - ``a_ending_frees``
+     - An ending entry outside SENDING and BUSY is FREE in the next cycle.
+   * - ``a_unanswered_wait_drains``
+     - An entry that leaves WAIT for FREE without its answer is drained.
+   * - ``a_answer_no_drain``
+     - An entry that takes its answer is not drained in the next cycle.
+   * - ``a_drain_only_free``
+     - Only a FREE entry is drained.
+   * - ``a_one_end_reason``
+     - At most one counted end per entry and cycle, and none after an end
+       or a notice of the same allocation.
+   * - ``a_alloc_distinct``
+     - The two allocation lanes never take the same entry.
+   * - ``a_last_entry_to_lane0``
+     - With one entry free and both lanes allocating, lane 0 takes it and
+       ``DROP_CHASE_FULL`` counts exactly one in the next cycle.
 
 Unit testbench
 --------------
@@ -470,6 +548,10 @@ binary (``$BUILD/chase/obj/Vtb_chase``) runs a single case when given
    * - Full tracker
      - 34 allocations: 32 taken, two ``DROP_CHASE_FULL``, 16 reads in the
        read table and 16 ``DROP_ORT_FULL`` notices, answered reads complete.
+   * - Last entry
+     - 31 allocations, then one on each lane with one entry free: lane 0's
+       allocation is taken and read, lane 1's is dropped with
+       ``DROP_CHASE_FULL``.
    * - TLB flush
      - Reads held in the output queue and at its input are withdrawn or
        dropped with a notice and ``DROP_TLB_STALE``, every read is answered

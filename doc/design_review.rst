@@ -160,19 +160,19 @@ target and test name (``make test-top-<name>`` runs one top-level test).
        entry generation could wrap while that read is held behind a slow
        walk, and its word would be taken by a later chase in the entry.
      - high
-     - None needed in the RTL, which moves the entry through WAIT and drains
-       it there. The rule is not yet stated in these words
-       (``known_issues.rst``).
-     - ``test-unit-chase`` (case ``timeout_reuse``); the checker's owner and
-       generation assertion
+     - The entry still sends its read, moves to WAIT and is freed from there
+       with drain set (``chase.rst``, Ending an entry).
+     - ``test-unit-chase`` (case ``timeout_reuse``); ``a_sending_completes``,
+       ``a_unanswered_wait_drains`` and the owner and generation assertions
+       of ``mpf_chase_checker``
    * - R3-2
      - A probe ends a WAIT entry in the cycle its word arrives. Taking the
        word and also draining the entry would hold it until the next
        context switch.
      - high
-     - None needed in the RTL, where an answer in the freeing cycle cancels
-       the drain. Not yet stated in these words.
-     - ``test-unit-chase`` (case ``random_walks``)
+     - An answer taken in the freeing cycle cancels the drain
+       (``chase.rst``, Ending an entry).
+     - ``test-unit-chase`` (case ``random_walks``); ``a_answer_no_drain``
    * - R3-3
      - Ops of a self-link producer one cycle apart reach the tracker before
        the chase has read ahead, so their probes are lost at hops 0 and a
@@ -192,9 +192,10 @@ target and test name (``make test-top-<name>`` runs one top-level test).
    * - R3-5
      - One entry is free and both allocation lanes pick it in one cycle.
      - medium
-     - None needed in the RTL, where lane 1 excludes lane 0's pick and is
-       dropped with ``DROP_CHASE_FULL``. Not yet stated in these words.
-     - ``test-unit-chase`` (case ``full_tracker``)
+     - Lane 0 takes the entry, and lane 1's allocation is dropped with
+       ``DROP_CHASE_FULL`` (``chase.rst``, Allocation).
+     - ``test-unit-chase`` (case ``last_entry``); ``a_alloc_distinct``,
+       ``a_last_entry_to_lane0``
    * - R3-6
      - A probe in the SENDING cycle at hops 0 was not ordered against the
        increment, so two readings gave different walk checks.
@@ -205,9 +206,10 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - An entry ended by a probe while in the engine could also count a
        cycle or lifetime end.
      - low
-     - None needed in the RTL, which counts nothing for an ending entry's
-       stage-3 result. Its candidates are still sent.
-     - ``test-unit-chase`` (case ``lifetime``)
+     - Ends that meet are taken in a fixed order and only the first is
+       counted, and an ending entry's stage-3 result counts nothing. Its
+       candidates are still sent (``chase.rst``, Ending an entry).
+     - ``test-unit-chase`` (case ``lifetime``); ``a_one_end_reason``
    * - R3-8
      - The register map listed ``CNT[0..39]``, so counters 40 to 44 read as
        unmapped under one reading.

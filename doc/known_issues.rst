@@ -70,12 +70,6 @@ Design
        because under the back-to-back replay it stopped nearly every hop
        chase (``kernel_list`` value reads 428 to 0, and the cyclic-lists
        checks failed).
-   * - Review cases R3-1, R3-2, R3-5 and R3-7 stated loosely
-     - The RTL drains an entry ended in SENDING, frees without drain an
-       entry whose answer arrives in its freeing cycle, drops lane 1's
-       allocation when one entry is free, and counts one end reason per
-       chase, but ``chase.rst`` does not yet state these rules in those words
-       and no assertion checks them.
    * - ``drop_stale`` fails
      - ``mpf_link`` clears its op queues and candidate buffers at a context
        switch without a count, so 69 direct candidates of ops retired just

@@ -463,6 +463,33 @@ task automatic case_full_tracker();
   check(cnt[`MPF_CNT_DROP_TIMEOUT] == 0, "full: no entry left to time out");
 endtask
 
+// both lanes allocate when one entry is left: lane 0 takes it
+task automatic case_last_entry();
+  slots_t slots = one_slot(48'h40);
+  start(8);
+  l2_latency_min = 150;
+  l2_latency_max = 150;
+  for (int i = 0; i < ENTRIES + 1; i++) begin
+    mem[spread_addr(i)] = 64'h0000_0000_0c00_0000 + 64'(i) * 64'h80;
+  end
+  for (int i = 0; i < ENTRIES - 1; i++) begin
+    allocate(i % 2, `MPF_ALLOC_RUNAHEAD, 9'(i), ctx_gen, spread_addr(i), 3'd3, slots);
+    if (i % 2 == 1 || i == ENTRIES - 2) idle(1);
+  end
+  allocate(0, `MPF_ALLOC_RUNAHEAD, 9'h100, ctx_gen, spread_addr(ENTRIES - 1), 3'd3, slots);
+  allocate(1, `MPF_ALLOC_RUNAHEAD, 9'h101, ctx_gen, spread_addr(ENTRIES), 3'd3, slots);
+  idle(1);
+  idle(60);
+  check(cnt[`MPF_CNT_RUNAHEAD] == ENTRIES && cnt[`MPF_CNT_DROP_CHASE_FULL] == 1, $sformatf(
+        "last entry: %0d taken, one dropped (RUNAHEAD %0d, DROP_CHASE_FULL %0d)",
+        ENTRIES,
+        cnt[`MPF_CNT_RUNAHEAD],
+        cnt[`MPF_CNT_DROP_CHASE_FULL]
+        ));
+  check(read_log.size() == ENTRIES && spread_addr(ENTRIES - 1) inside {read_log} && !(spread_addr(
+        ENTRIES) inside {read_log}), "last entry: lane 0 reads, lane 1 does not");
+endtask
+
 task automatic case_tlb_flush();
   slots_t slots = one_slot(48'h40);
   start(8);
@@ -1300,6 +1327,10 @@ task automatic run_cases();
   if (selected("full_tracker")) begin
     $display("case full_tracker");
     case_full_tracker();
+  end
+  if (selected("last_entry")) begin
+    $display("case last_entry");
+    case_last_entry();
   end
   if (selected("tlb_flush")) begin
     $display("case tlb_flush");

@@ -7,7 +7,7 @@ mkdir -p "$build"
 
 # absolute paths, because verilator looks up relative file names in -I folders first
 if ! verilator --binary --assert --timing -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
-  --x-initial unique --x-assign unique -j 0 -CFLAGS -O1 \
+  --x-initial unique --x-assign unique -j "${NPROC:-2}" -CFLAGS -O1 \
   -I"$root/rtl" -I"$root/dv/unit/chase" \
   --top-module tb_chase -Mdir "$build/obj" \
   "$root/rtl/mpf_chase.v" "$root/rtl/mpf_ram_1r1w.v" "$root/rtl/mpf_chase_pick.v" "$root/rtl/mpf_chase_engine.v" "$root/rtl/mpf_chase_event.v" \
