@@ -35,7 +35,7 @@ The payload (208 bits) is held in two 32-word 1R1W RAMs behind
 ``mpf_ram_1r1w``, one per allocation lane, because two allocations can arrive
 in one cycle. The entry records which lane's RAM holds its payload. The RAM is
 read in the cycle an entry is picked for the engine and read again at the same
-address while the engine stalls. Every other field is in flops, about 310 bits
+address while the engine stalls. Every other field is in flops, about 350 bits
 per entry.
 
 .. list-table::
@@ -88,6 +88,10 @@ per entry.
      - 128
      - Hashes of the VAs of the last eight reads of a hop entry, read ``n``
        (counted from 1) in slot ``(n - 1) mod 8``.
+   * - behind queue
+     - 34
+     - Count (0 to 2) and hashes of producer ops ahead of a hop entry. See
+       `Walk check`_.
    * - age
      - 6
      - Lifetime ticks since allocation. See `Lifetime`_.
@@ -242,11 +246,13 @@ Hop chase
 
 The hop count of an entry is the number of hops it runs ahead of the retiring
 producer. It increments when a read of the entry is sent (the SENDING cycle)
-and decrements, never below 0, for every probe whose index and generation
-equal the entry's producer index and generation. Each later op of the
-producer sends such a probe, so it releases exactly one hop wherever the
-entry is, walking or parked. The allocating op's own probe leaves
-``mpf_link`` one cycle before its allocation and is not counted.
+and decrements for every probe whose index and generation equal the entry's
+producer index and generation and that passes the walk check. Each later op
+of the producer sends such a probe, so it releases one hop wherever the entry
+is, walking or parked. The allocating op's own probe leaves ``mpf_link`` one
+cycle before its allocation and is not counted. A probe in the cycle of the
+allocation comes from the next op and is the first op ahead of the new chase
+(see `Walk check`_).
 
 A hop entry updated in stage 3 goes to ISSUE with the next VA when its hop
 count is below the hop limit, and to PARK with the next VA otherwise. The
@@ -255,10 +261,9 @@ hop limit is ``ctrl_hop_limit``, and a value above ``MPF_HOP_MAX`` (8) acts as
 parked entry goes back to ISSUE in the cycle after its hop count falls below
 the limit, so the chase stays at most the hop limit ahead of the producer.
 A lower limit written while the chase is further ahead parks it until the
-producer has caught up. A notice
-(non-canonical, null page, duplicate line in the filter, fault, L2 error)
-ends the chain, which is how a null-terminated list ends at the null page
-and how a cyclic list stops at the filter.
+producer has caught up. A notice (non-canonical, null page, duplicate line in
+the filter, fault, L2 error) ends the chain, which is how a null-terminated
+list ends at the null page and how a cyclic list stops at the filter.
 
 ``m_hop_valid`` and ``m_hop_index`` decode the entry registers: valid for
 every live hop entry.
@@ -267,15 +272,47 @@ Walk check
 ----------
 
 A probe carries the full VA of the producer op's load (``s_probe_line`` and
-``s_probe_offset``). For each live hop entry whose producer index and
-generation equal the probe's, with a hop count of 1 or more, the probe VA's
-hash is compared with walk history slot ``(reads - hops) mod 8``, which holds
-the read made for the instance the op has just loaded. The hash is
-``VA[15:0] ^ VA[31:16] ^ VA[47:32]``. When they differ the entry ends with
-``CHASE_OFFWALK``. The grant that the same op sends one cycle later then finds
-no live entry and starts a new chase from the op's self-link candidate. The
-link bank sends a grant from every op of a self-link producer with an active
-chase, parked or not.
+``s_probe_offset``). It is compared, as a 16-bit hash
+``VA[15:0] ^ VA[31:16] ^ VA[47:32]``, with the walk of every live hop entry
+whose producer index and generation equal the probe's. A read sent in the
+probe's cycle is counted first, so a probe in the SENDING cycle of a chase
+at hop count 0 is compared with the read being sent.
+
+When the hop count is 1 or more, the chase is ahead of the producer, and the
+probe must match one of the two oldest reads that no probe has yet matched.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Probe matches
+     - Result
+   * - The oldest unmatched read, history slot ``(reads - hops) mod 8``
+     - One hop is released.
+   * - The next read, with a hop count of 2 or more
+     - Two hops are released. The op before this one was dropped before
+       the link table and sent no probe.
+   * - Neither
+     - The entry ends with ``CHASE_OFFWALK``.
+
+When the hop count is 0, the producer has caught up with the chase or passed
+it, and the probe's node has not been read yet. Up to the cycle in which the
+entry sends its first read, the probe hash is placed in the entry's behind
+queue, which holds the hashes of up to ``BEHIND_MAX`` (2) producer ops ahead
+of the chase, oldest first. This covers the ops that reach the tracker
+before a new chase has read anything. While the queue is not empty, each
+read that the entry sends is compared with the oldest hash in it instead of
+raising the hop count. A match removes that hash, and a mismatch ends the
+entry with ``CHASE_OFFWALK``. A probe in the cycle of a hop allocation that
+starts a chase is placed in the new entry's queue.
+
+A probe at hop count 0 ends the entry with ``CHASE_OFFWALK`` when the queue
+is full or the entry sent its first read in an earlier cycle. A chase that
+its producer has passed reads one node per value-read latency and cannot
+catch up, so it is restarted rather than followed from behind. The grant
+that the same op sends one cycle later finds no live entry and starts a new
+chase from the op's self-link candidate. The link bank sends a grant from
+every op of a self-link producer with an active chase, parked or not.
 
 Ending an entry
 ---------------
@@ -401,7 +438,8 @@ Counters
    * - ``HOPS``
      - Read sent by a hop entry, value read or local read.
    * - ``CHASE_OFFWALK``
-     - Hop entry ended by a probe off its walk. At most one per probe lane.
+     - Hop entry ended by the walk check (see `Walk check`_). At most one
+       per probe lane and one for the read being sent.
    * - ``CHASE_CYCLE``
      - Hop entry ended on a next VA already in its walk history.
    * - ``CHASE_LIFETIME``
@@ -449,6 +487,9 @@ each entry's last read from ``m_vread`` and ``m_lread``.
      - An entry that takes its answer is not drained in the next cycle.
    * - ``a_drain_only_free``
      - Only a FREE entry is drained.
+   * - ``a_behind_only_at_zero``
+     - A hop entry with producer ops in its behind queue has a hop count of
+       0, and the queue holds at most two.
    * - ``a_one_end_reason``
      - At most one counted end per entry and cycle, and none after an end
        or a notice of the same allocation.
@@ -506,7 +547,27 @@ binary (``$BUILD/chase/obj/Vtb_chase``) runs a single case when given
        eight value reads on B.
    * - Second hop
      - Three hop allocations of one producer in four cycles, with probes:
-       one live hop entry, one chain of reads.
+       one live hop entry, one chain of reads that parks eight nodes ahead
+       of the third op.
+   * - Probe in sending
+     - A probe in the SENDING cycle of the first read at hop count 0, once
+       on the walk and once on another list: the first releases the read
+       (nine reads, then park), the second ends the chase with
+       ``CHASE_OFFWALK`` and the op's grant starts a chase on the other
+       list. Expected ends come from a reference of the walk check.
+   * - Producer burst
+     - Ops one cycle apart from the allocating op, each probe beside the
+       previous op's grant. Three ops are followed from behind (eleven
+       reads, then park). Five ops end the chase at the fourth, and the
+       fourth op's grant restarts it.
+   * - Overtaken
+     - Two ops while the first word of a new chase is out: the second ends
+       the chase with ``CHASE_OFFWALK`` and its grant restarts it two nodes
+       on. Only the restarted chase sends candidates.
+   * - Dropped op
+     - A parked chase and ops on nodes 1, 3 and 4: the op on node 3 releases
+       two hops and nothing ends. A later op two nodes past the expected one
+       ends the chase.
    * - Lifetime
      - A parked chase released every 200 cycles ends with
        ``CHASE_LIFETIME`` between 4,032 and 4,100 cycles after allocation.
@@ -520,8 +581,8 @@ binary (``$BUILD/chase/obj/Vtb_chase``) runs a single case when given
    * - Random walks
      - Two producers (one per bank), each making 40 ops over three lists and
        jumping to an unread node of another list at about one op in five:
-       the reads equal the walk reference's, with one ``CHASE_OFFWALK`` per
-       jump.
+       the reads and the ``CHASE_OFFWALK`` count equal those of the walk
+       reference in ``chase_ref.svh``, which compares hashes as the RTL does.
    * - Null-terminated list
      - Five nodes: the read at VA 0 gets ``NULL`` and the chain ends.
    * - Run-ahead
@@ -570,6 +631,70 @@ binary (``$BUILD/chase/obj/Vtb_chase``) runs a single case when given
        ``DUP`` notice and a ``CEVT_DUP`` event for their producer, in order
        with the ``CEVT_WORD`` events. ``NULL`` and ``L2_ERR`` notices and
        hop entries give no ``CEVT_DUP``.
+
+Walk check results
+------------------
+
+The walk check was measured on the kernel and synthetic traces of the
+top-level testbench. Before is commit ``530a8b1``, which did not compare a
+probe at hop count 0, and after is the walk check described above. Covered
+L1 misses come from the memory-timing replay (``make test-timing-<trace>``),
+and the list figures of the back-to-back replay come from
+``make test-top-kernel_list`` and ``make test-top-trace_cyclic_lists``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Figure
+     - Before
+     - After
+     - Trace
+   * - Covered L1 misses, list
+     - 66.0%
+     - 72.6%
+     - ``list``
+   * - Covered L1 misses, tree
+     - 6.9%
+     - 8.7%
+     - ``tree``
+   * - Covered L1 misses, hash
+     - 47.7%
+     - 53.6%
+     - ``hash``
+   * - Covered L1 misses, cyclic lists
+     - 66.4%
+     - 67.8%
+     - ``cyclic_lists``
+   * - Covered L1 misses, SpMV
+     - 74.1%
+     - 74.1%
+     - ``spmv``
+   * - Value reads issued, back-to-back list walk
+     - 413
+     - 2,926
+     - ``list``
+   * - ``CHASE_OFFWALK``, back-to-back list walk
+     - 73
+     - 3,072
+     - ``list``
+   * - Node lines of the 64-node cyclic list value-read while walked,
+       back-to-back
+     - 49 of 63
+     - 18 of 63
+     - ``cyclic_lists``
+   * - Node lines of the 1,500-node cyclic list value-read while walked,
+       back-to-back
+     - 92 of 866
+     - 338 of 866
+     - ``cyclic_lists``
+
+In the back-to-back replay the list producer retires an op every one or two
+cycles, so it passes every chase within a few ops, and each restarted chase
+sends about one read. Over the whole cyclic-lists trace, ``DROP_FILTER``
+rose from 168 to 478 and ``CHASE_CYCLE`` fell from 378 to 0, since restarted
+chases end before they complete a pass of a short cycle. Why the 64-node
+list in particular loses value reads was not traced.
 
 Synthesis
 ---------

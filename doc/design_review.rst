@@ -178,17 +178,26 @@ target and test name (``make test-top-<name>`` runs one top-level test).
        the chase has read ahead, so their probes are lost at hops 0 and a
        later op ends the chase off its walk, every few ops.
      - medium
-     - Open. A rule that holds an overtaken chase was built and left out,
-       because it stopped nearly every hop chase under the back-to-back
-       replay (``known_issues.rst``).
-     - ``test-top-kernel_list`` (``CHASE_OFFWALK`` reported)
+     - Until a new chase has sent its first read, a probe at hop count 0
+       enters a behind queue of up to two producer ops, and each read the
+       chase sends is compared with the oldest of them. A probe in the cycle
+       of the allocation enters the new entry's queue. A later probe at hop
+       count 0 ends the chase, and the op's grant restarts it from the
+       producer (``chase.rst``, Walk check).
+     - ``test-unit-chase`` (cases ``producer_burst``, ``second_hop``,
+       ``overtaken``), ``test-top-kernel_list`` (``CHASE_OFFWALK``
+       reported), ``make test-timing-list`` (``chase.rst``, Walk check
+       results)
    * - R3-4
      - A producer op dropped before the link table sends no probe, so the
        next op is compared with the wrong history slot and an on-walk chase
        is ended.
      - medium
-     - Open, with R3-3.
-     - None
+     - A probe that matches the read after the one made for its instance
+       releases two hops, so one dropped op is followed. Two dropped ops in
+       a row, or one with the chase a single hop ahead, still end the chase
+       (``known_issues.rst``).
+     - ``test-unit-chase`` (case ``dropped_op``)
    * - R3-5
      - One entry is free and both allocation lanes pick it in one cycle.
      - medium
@@ -200,8 +209,9 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - A probe in the SENDING cycle at hops 0 was not ordered against the
        increment, so two readings gave different walk checks.
      - low
-     - Open, with R3-3. The RTL skips the walk check in that cycle.
-     - None
+     - The read sent in the probe's cycle is counted first, and the probe is
+       compared with it.
+     - ``test-unit-chase`` (case ``probe_sending``)
    * - R3-7
      - An entry ended by a probe while in the engine could also count a
        cycle or lifetime end.

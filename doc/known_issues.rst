@@ -61,15 +61,23 @@ Design
 
    * - Item
      - Reason
-   * - Review cases R3-3, R3-4 and R3-6 open
-     - A burst of producer ops one or two cycles apart ends a hop chase off
-       its walk and restarts it every few ops (R3-3), a dropped producer op
-       ends an on-walk chase (R3-4), and a probe in the read's sending cycle
-       is not compared (R3-6) (``design_review.rst``). A fix that holds a
-       chase that its producer has overtaken was built and then left out,
-       because under the back-to-back replay it stopped nearly every hop
-       chase (``kernel_list`` value reads 428 to 0, and the cyclic-lists
-       checks failed).
+   * - Hop chase behind a fast producer
+     - A producer whose ops come faster than its value reads return passes
+       its chase, which is then ended with ``CHASE_OFFWALK`` and restarted
+       from the producer's node by the grant of the ending op. Under the
+       back-to-back replay this happens every few ops of a list walk, and
+       each restarted chase sends about one read
+       (``test-top-kernel_list`` reports ``CHASE_OFFWALK``).
+   * - Walk check in ``interface.rst``
+     - The walk-check paragraph of ``interface.rst`` still says that an op
+       at ``hops`` 0 is not compared. The RTL follows ``chase.rst``, where
+       such an op enters the behind queue of a new chase or ends a chase
+       that its producer has passed, and where one dropped op is followed.
+   * - Dropped producer ops
+     - The walk check follows one dropped producer op while the chase is at
+       least two hops ahead. Two dropped ops in a row, or one dropped op with
+       the chase a single hop ahead, end an on-walk chase with
+       ``CHASE_OFFWALK``, and the next op restarts it.
    * - ``drop_stale`` fails
      - ``mpf_link`` clears its op queues and candidate buffers at a context
        switch without a count, so 69 direct candidates of ops retired just
@@ -123,6 +131,11 @@ Design
      - The walk and cycle checks compare 16-bit hashes. Two node VAs that
        differ above bit 15 can share a hash, which ends a chase early as a
        cycle or lets an off-walk op pass. The next op is checked again.
+       Because a probe is compared with two reads to follow a dropped op,
+       an off-walk op passes when its hash equals either. Lists laid out at
+       regular strides alias often: in ``test-unit-chase`` (case
+       ``random_walks``) node 207 of the second list and node 203 of the
+       third, 16 MiB apart, share a hash.
    * - Filter kept across a context switch
      - The first value read of a new context to a line the old context
        requested within the filter window is dropped as a duplicate and
@@ -137,13 +150,6 @@ Verification
 
    * - Item
      - Reason
-   * - ``withdraw`` fails
-     - The test expects one op with the L2 held to leave exactly one value
-       read in the output queue. When that op finds the hop chase off its
-       walk, the ended entry's read and the first read of the restarted
-       chase are both queued, and ``DROP_WITHDRAW`` (or ``DROP_TLB_STALE``)
-       counts 2. The expectation predates the walk check and is not yet
-       derived from the model (``test-top-withdraw``).
    * - ``drop_chase_evt`` fails
      - The chase need check excuses one need per counted ending, but a
        run-ahead allocation lost to a full tracker (``DROP_CHASE_FULL``, 636

@@ -96,6 +96,10 @@ module mpf_chase (
   localparam integer LIFE_TICKS = `MPF_CHASE_LIFE_TICKS;
   localparam [LIFE_W-1:0] LIFE_LAST = LIFE_TICKS[LIFE_W-1:0] - 1'b1;
   localparam [`MPF_HOP_W-1:0] HOP_MAX = `MPF_HOP_MAX;
+  localparam integer BEHIND_MAX = 2;
+  localparam integer BEHIND_W = 2;
+  localparam [`MPF_HOP_W-1:0] HOP_ONE = 1;
+  localparam [`MPF_HOP_W-1:0] HOP_TWO = 2;
 
   // entry states
   localparam integer STATE_W = 4;
@@ -139,6 +143,10 @@ module mpf_chase (
   reg [ENTRIES-1:0] ending_reg;
   reg [LIFE_W-1:0] age_reg[0:ENTRIES-1];
   reg [LIFE_W-1:0] age_clock_reg;
+
+  // producer ops ahead of a hop chase, oldest first
+  reg [BEHIND_W-1:0] behind_reg[0:ENTRIES-1];
+  reg [BEHIND_MAX*HASH_W-1:0] behind_hash_reg[0:ENTRIES-1];
 
   function automatic [HASH_W-1:0] va_hash;
     input [47:0] va;
@@ -434,6 +442,22 @@ module mpf_chase (
   wire done_continue = done_hop_next & ~done_seen & (done_reads < HOP_LIFE);
   wire done_below_limit = hops_reg[done_entry] < hop_limit;
 
+  // probe hashes
+  localparam integer PROBE_LINE_W = 48 - LINE_LSB;
+  reg [LANES*HASH_W-1:0] probe_hash;
+  reg [47:0] probe_va;
+
+  always @(*) begin : p_probe_hash
+    integer l;
+
+    for (l = 0; l < LANES; l = l + 1) begin
+      probe_va = {
+        s_probe_line[l*`MPF_VA_LINE_W+:PROBE_LINE_W], s_probe_offset[l*LINE_LSB+:LINE_LSB]
+      };
+      probe_hash[l*HASH_W+:HASH_W] = va_hash(probe_va);
+    end
+  end
+
   // allocations; a grant is only counted when stale, because the probe of its op
   // already released the hop
   reg [LANES-1:0] alloc_live;
@@ -444,6 +468,8 @@ module mpf_chase (
   reg [ENTRIES-1:0] live;
   reg [`MPF_LINK_IDX_W-1:0] alloc_index[0:LANES-1];
   reg [`MPF_ALLOC_KIND_W-1:0] alloc_kind[0:LANES-1];
+  reg [LANES-1:0] alloc_probe;
+  reg [HASH_W-1:0] alloc_probe_hash[0:LANES-1];
 
   // A hop allocation for a producer that a live hop entry already holds acts as a grant, and a
   // grant for a producer that none holds starts a chase. Ops close behind a hop-allocating op,
@@ -451,6 +477,7 @@ module mpf_chase (
   always @(*) begin : p_alloc_kind
     integer i;
     integer l;
+    integer m;
 
     for (i = 0; i < ENTRIES; i = i + 1) begin
       live[i] = ~is_free[i] & ~ending_reg[i];
@@ -462,6 +489,19 @@ module mpf_chase (
           (s_alloc_gen[l*`MPF_GEN_W+:`MPF_GEN_W] != ctx_gen);
       alloc_live[l] = rst_n & s_alloc_valid[l] & ~alloc_stale[l];
       alloc_hop[l] = (alloc_kind[l] == `MPF_ALLOC_HOP) | (alloc_kind[l] == `MPF_ALLOC_GRANT);
+
+      // a probe beside a hop allocation comes from the op after the allocating one
+      alloc_probe[l] = 1'b0;
+      alloc_probe_hash[l] = probe_hash[0+:HASH_W];
+      for (m = 0; m < LANES; m = m + 1) begin
+        if (s_probe_valid[m] &
+            (s_probe_index[m*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W] == alloc_index[l]) &
+            (s_probe_gen[m*`MPF_GEN_W+:`MPF_GEN_W] == s_alloc_gen[l*`MPF_GEN_W+:`MPF_GEN_W])) begin
+          alloc_probe[l] = alloc_hop[l];
+          alloc_probe_hash[l] = probe_hash[m*HASH_W+:HASH_W];
+        end
+      end
+
       alloc_held[l] = 1'b0;
       for (i = 0; i < ENTRIES; i = i + 1) begin
         if (hop_reg[i] & live[i] & (index_reg[i] == alloc_index[l]) &
@@ -585,43 +625,95 @@ module mpf_chase (
   end
 
   // walk check: each later op of the producer against the read made for its instance
-  reg [LANES*HASH_W-1:0] probe_hash;
-  localparam integer PROBE_LINE_W = 48 - LINE_LSB;
-  reg [47:0] probe_va;
+  localparam [BEHIND_W-1:0] BEHIND_FULL = BEHIND_MAX[BEHIND_W-1:0];
   reg [ENTRIES*LANES-1:0] probe_own;
+  reg [ENTRIES-1:0] probe_hit;
+  reg [HASH_W-1:0] probe_pick;
   reg [ENTRIES-1:0] offwalk;
-  reg [RING_W-1:0] ahead_slot;
-  reg [HASH_W-1:0] ahead_hash;
+  reg [ENTRIES-1:0] sending;
+  reg [ENTRIES-1:0] catch_up;
+  reg [ENTRIES-1:0] hop_sent;
+  reg [ENTRIES-1:0] behind_push;
+  reg [HASH_W-1:0] probe_push_hash[0:ENTRIES-1];
+  reg [BEHIND_W-1:0] behind_left[0:ENTRIES-1];
+  reg [BEHIND_W-1:0] behind_next[0:ENTRIES-1];
+  reg [`MPF_HOP_W-1:0] hops_sent;
+  reg [`MPF_HOP_W-1:0] hops_next[0:ENTRIES-1];
+  reg [RING_W-1:0] expect_slot;
+  reg [HASH_W-1:0] slot_hash[0:RING-1];
+  reg [HASH_W-1:0] expect_hash;
+  reg [HASH_W-1:0] later_hash;
+  reg expect_match;
+  reg later_match;
+
+  wire [HASH_W-1:0] send_hash = va_hash(send_va[47:0]);
+  wire [HASH_W-1:0] send_behind_hash = behind_hash_reg[send_entry_reg][0+:HASH_W];
 
   always @(*) begin : p_offwalk
     integer i;
     integer k;
     integer l;
 
-    for (l = 0; l < LANES; l = l + 1) begin
-      probe_va = {
-        s_probe_line[l*`MPF_VA_LINE_W+:PROBE_LINE_W], s_probe_offset[l*LINE_LSB+:LINE_LSB]
-      };
-      probe_hash[l*HASH_W+:HASH_W] = va_hash(probe_va);
-    end
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      ahead_slot = reads_reg[i][RING_W-1:0] - hops_reg[i][RING_W-1:0];
-      ahead_hash = {HASH_W{1'b0}};
-      for (k = 0; k < RING; k = k + 1) begin
-        if (ahead_slot == k[RING_W-1:0]) begin
-          ahead_hash = ring_reg[(i*RING+k)*HASH_W+:HASH_W];
-        end
-      end
-      offwalk[i] = 1'b0;
+      probe_hit[i] = 1'b0;
+      probe_pick   = probe_hash[0+:HASH_W];
       for (l = 0; l < LANES; l = l + 1) begin
         probe_own[i*LANES+l] = s_probe_valid[l] & hop_reg[i] & live[i] &
             (index_reg[i] == s_probe_index[l*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W]) &
             (gen_reg[i] == s_probe_gen[l*`MPF_GEN_W+:`MPF_GEN_W]);
-        if (probe_own[i*LANES+l] & (hops_reg[i] != {`MPF_HOP_W{1'b0}}) &
-            (probe_hash[l*HASH_W+:HASH_W] != ahead_hash)) begin
-          offwalk[i] = 1'b1;
+        if (probe_own[i*LANES+l]) begin
+          probe_hit[i] = 1'b1;
+          probe_pick   = probe_hash[l*HASH_W+:HASH_W];
         end
       end
+      probe_push_hash[i] = probe_pick;
+
+      // the read sent this cycle counts before the probe
+      sending[i] = send_valid_reg & (send_entry_reg == i[IDX_W-1:0]) & hop_reg[i];
+      catch_up[i] = sending[i] & (behind_reg[i] != {BEHIND_W{1'b0}});
+      hop_sent[i] = sending[i] & ~catch_up[i] & (hops_reg[i] != {`MPF_HOP_W{1'b1}});
+      hops_sent = hops_reg[i] + {{(`MPF_HOP_W - 1) {1'b0}}, hop_sent[i]};
+      behind_left[i] = behind_reg[i] - {{(BEHIND_W - 1) {1'b0}}, catch_up[i]};
+      for (k = 0; k < RING; k = k + 1) begin
+        slot_hash[k] = (hop_sent[i] & (reads_reg[i][RING_W-1:0] == k[RING_W-1:0])) ? send_hash :
+            ring_reg[(i*RING+k)*HASH_W+:HASH_W];
+      end
+      expect_slot = reads_reg[i][RING_W-1:0] + {{(RING_W - 1) {1'b0}}, sending[i]} -
+          hops_sent[RING_W-1:0];
+      expect_hash = {HASH_W{1'b0}};
+      later_hash = {HASH_W{1'b0}};
+      for (k = 0; k < RING; k = k + 1) begin
+        if (expect_slot == k[RING_W-1:0]) begin
+          expect_hash = slot_hash[k];
+        end
+        if (expect_slot + 1'b1 == k[RING_W-1:0]) begin
+          later_hash = slot_hash[k];
+        end
+      end
+      expect_match = probe_pick == expect_hash;
+      later_match = (hops_sent > {{(`MPF_HOP_W - 2) {1'b0}}, 2'd1}) & (probe_pick == later_hash);
+
+      // Ahead of the producer, the op must load the read made for its instance, or the next one
+      // when the op before it was dropped. Behind it, the op's hash waits for the read of its
+      // node, up to BEHIND_MAX ops and only until the first read has left. A chase overtaken
+      // after that reads one node per value-read latency and never catches up, so it ends and
+      // the op's grant restarts it from the producer.
+      behind_push[i] = 1'b0;
+      hops_next[i] = hops_sent;
+      offwalk[i] = catch_up[i] & (send_hash != send_behind_hash);
+      if (probe_hit[i]) begin
+        if (hops_sent != {`MPF_HOP_W{1'b0}}) begin
+          hops_next[i] = hops_sent - ((later_match & ~expect_match) ? HOP_TWO : HOP_ONE);
+          if (~expect_match & ~later_match) begin
+            offwalk[i] = 1'b1;
+          end
+        end else if ((behind_left[i] == BEHIND_FULL) | (reads_reg[i] != {READS_W{1'b0}})) begin
+          offwalk[i] = 1'b1;
+        end else begin
+          behind_push[i] = 1'b1;
+        end
+      end
+      behind_next[i] = behind_left[i] + {{(BEHIND_W - 1) {1'b0}}, behind_push[i]};
     end
   end
 
@@ -643,30 +735,6 @@ module mpf_chase (
       end_age[i] = live[i] & ~expire[i] & ~noticed[i] & ~ctx_switch & ~offwalk[i] & age_tick[i] &
           (age_reg[i] == LIFE_LAST) & ~((done_cycle | done_life) & (done_entry == i[IDX_W-1:0]));
       end_free[i] = ending_reg[i] & (state_reg[i] != ST_SENDING) & (state_reg[i] != ST_BUSY);
-    end
-  end
-
-  // hops ahead of the producer, one released by each later op of the producer
-  reg [ENTRIES-1:0] hop_sent;
-  reg [1:0] hop_release[0:ENTRIES-1];
-  reg [`MPF_HOP_W:0] hops_sum;
-  reg [`MPF_HOP_W-1:0] hops_next[0:ENTRIES-1];
-
-  always @(*) begin : p_hop_sent
-    integer i;
-    integer l;
-
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      hop_sent[i] = send_valid_reg & (send_entry_reg == i[IDX_W-1:0]) &
-          (hops_reg[i] != {`MPF_HOP_W{1'b1}});
-      hop_release[i] = 2'd0;
-      for (l = 0; l < LANES; l = l + 1) begin
-        hop_release[i] = hop_release[i] + {1'b0, probe_own[i*LANES+l]};
-      end
-      hops_sum = {1'b0, hops_reg[i]} + {{`MPF_HOP_W{1'b0}}, hop_sent[i]};
-      hops_next[i] = (hops_sum > {{(`MPF_HOP_W - 1) {1'b0}}, hop_release[i]}) ?
-          hops_sum[`MPF_HOP_W-1:0] - {{(`MPF_HOP_W - 2) {1'b0}}, hop_release[i]} :
-          {`MPF_HOP_W{1'b0}};
     end
   end
 
@@ -763,6 +831,38 @@ module mpf_chase (
         end
         if ((state_next[i] == ST_FREE) & ~is_free[i]) begin
           egen_reg[i] <= egen_reg[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : p_behind
+    integer i;
+    integer k;
+    integer l;
+
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (!rst_n) begin
+        behind_reg[i] <= {BEHIND_W{1'b0}};
+      end else begin
+        behind_reg[i] <= behind_next[i];
+        for (l = 0; l < LANES; l = l + 1) begin
+          if (alloc_take[l] & (alloc_entry[l] == i[IDX_W-1:0])) begin
+            behind_reg[i] <= {{(BEHIND_W - 1) {1'b0}}, alloc_probe[l]};
+          end
+        end
+      end
+      for (k = 0; k < BEHIND_MAX; k = k + 1) begin
+        if (catch_up[i] & (k < BEHIND_MAX - 1)) begin
+          behind_hash_reg[i][k*HASH_W+:HASH_W] <= behind_hash_reg[i][(k+1)*HASH_W+:HASH_W];
+        end
+        if (behind_push[i] & (behind_left[i] == k[BEHIND_W-1:0])) begin
+          behind_hash_reg[i][k*HASH_W+:HASH_W] <= probe_push_hash[i];
+        end
+      end
+      for (l = 0; l < LANES; l = l + 1) begin
+        if (alloc_take[l] & (alloc_entry[l] == i[IDX_W-1:0])) begin
+          behind_hash_reg[i][0+:HASH_W] <= alloc_probe_hash[l];
         end
       end
     end
@@ -898,8 +998,8 @@ module mpf_chase (
     hop_reads = {2'b00, send_valid_reg & hop_reg[send_entry_reg]};
     runahead_allocs = 3'd0;
 
-    // one producer per live hop entry, so at most one off-walk end per probe lane, and the
-    // staggered age ticks end at most one entry per cycle
+    // one producer per live hop entry, so at most one off-walk end per probe lane and one for the
+    // read being sent, and the staggered age ticks end at most one entry per cycle
     offwalk_ends = 3'd0;
     lifetime_ends = {2'b00, done_life};
     for (i = 0; i < ENTRIES; i = i + 1) begin

@@ -38,7 +38,9 @@ module mpf_chase_checker (
     input logic [                            1:0] alloc_new,
     input logic [                            1:0] alloc_take,
     input logic [           `MPF_CHASE_IDX_W-1:0] alloc_entry      [                 2],
-    input logic [`MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] m_cnt_inc
+    input logic [`MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] m_cnt_inc,
+    input logic [                            1:0] behind           [`MPF_CHASE_ENTRIES],
+    input logic [                 `MPF_HOP_W-1:0] hops             [`MPF_CHASE_ENTRIES]
 );
 
   localparam logic [3:0] ST_FREE = 4'd0;
@@ -203,6 +205,10 @@ module mpf_chase_checker (
     a_drain_only_free :
     assert property (@(posedge clk) disable iff (!rst_n) drain[i] |-> state[i] == ST_FREE);
 
+    a_behind_only_at_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state[i] != ST_FREE && hop[i] && behind[i] != 2'd0 |-> hops[i] == '0 && behind[i] <= 2'd2);
+
     a_one_end_reason :
     assert property (@(posedge clk) disable iff (!rst_n)
         end_reasons[i] <= 3'd1 && !(counted[i] && chase_end[i]));
@@ -262,5 +268,7 @@ bind mpf_chase mpf_chase_checker u_mpf_chase_checker (
     .alloc_new        (alloc_new),
     .alloc_take       (alloc_take),
     .alloc_entry      (alloc_entry),
-    .m_cnt_inc        (m_cnt_inc)
+    .m_cnt_inc        (m_cnt_inc),
+    .behind           (behind_reg),
+    .hops             (hops_reg)
 );

@@ -1022,9 +1022,10 @@ task automatic case_second_hop();
     mem[node_addr(i)]   = (i < 99) ? node_addr(i + 1) : 64'd0;
     mem[node_addr(i)+8] = 64'(i);
   end
-  e = ref_hop_chain(node_addr(1), 3'd3, slots, index, 8, 1);
+  e = ref_hop_chain(node_addr(1), 3'd3, slots, index, 8, 2);
 
-  // op 0 allocates; op 1 probes with it and allocates a cycle later; op 2 two cycles after that
+  // op 0 allocates; op 1 probes with it and allocates a cycle later; op 2 two cycles after that.
+  // Both later probes count, the first as an op ahead of the new chase.
   allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, node_addr(1), 3'd3, slots);
   probe_valid[0] = 1'b1;
   probe_index[0] = index;
@@ -1046,6 +1047,211 @@ task automatic case_second_hop();
   check(same_reads(read_log, e.reads), $sformatf(
         "second hop: one chain of reads (%0d, want %0d)", read_log.size(), e.reads.size()));
   check(cnt[`MPF_CNT_DROP_CHASE_FULL] == 0 && live_hops(index, 1) == 1, "second hop: parked once");
+endtask
+
+// a producer op probing in the cycle its chase sends a read at hops 0 is compared with that read
+task automatic case_probe_sending();
+  slots_t slots = list_slots(48'h10_0000);
+  expect_t e;
+  walk_t w;
+  logic [8:0] index = 9'h0b4;
+  logic [63:0] want[$];
+  logic [63:0] x;
+  bit sending;
+  for (int run = 0; run < 2; run++) begin
+    string name = run ? "probe in sending, off walk" : "probe in sending, on walk";
+    start(8);
+    for (int i = 0; i < 100; i++) begin
+      mem[node_addr(i)]     = (i < 99) ? node_addr(i + 1) : 64'd0;
+      mem[node_addr(i)+8]   = 64'(i);
+      mem[list_b_addr(i)]   = (i < 99) ? list_b_addr(i + 1) : 64'd0;
+      mem[list_b_addr(i)+8] = 64'(i);
+    end
+    allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, node_addr(1), 3'd3, slots);
+    idle(1);
+    idle(1);
+    sending = u_chase.state_reg[0] == 4'd2 && u_chase.hops_reg[0] == 0;
+
+    // the read leaves before the probe is compared
+    ref_walk_clear(w);
+    ref_walk_send(w, node_addr(1));
+    x = run ? list_b_addr(0) : node_addr(1);
+    void'(ref_walk_probe(w, x, 1));
+    probe(index, ctx_gen, x);
+    grant(index, run ? list_b_addr(1) : node_addr(2), slots);
+    idle(2);
+    wait_parked(index, 1000);
+    idle(20);
+    want.delete();
+    if (run) begin
+      e = ref_hop_chain(list_b_addr(1), 3'd3, slots, index, 8, 0);
+      want.push_back(node_addr(1));
+    end else begin
+      e = ref_hop_chain(node_addr(1), 3'd3, slots, index, 8, 1);
+    end
+    foreach (e.reads[k]) want.push_back(e.reads[k]);
+    check(sending, {name, ": probe applied in the sending cycle at hops 0"});
+    check(cnt[`MPF_CNT_CHASE_OFFWALK] == w.offwalk, $sformatf(
+          "%s: CHASE_OFFWALK %0d, want %0d", name, cnt[`MPF_CNT_CHASE_OFFWALK], w.offwalk));
+    check(same_reads(read_log, want), $sformatf(
+          "%s: value reads (%0d, want %0d)", name, read_log.size(), want.size()));
+    check(same_cands(cand_log, e.cands), {name, ": consumer candidates"});
+    check(live_hops(index, 1) == 1, {name, ": one chase parked"});
+  end
+endtask
+
+// ops one cycle apart from the allocating op: each probe comes with the previous op's grant
+task automatic case_producer_burst();
+  slots_t slots = list_slots(48'h10_0000);
+  expect_t e;
+  walk_t w;
+  logic [8:0] index = 9'h0b6;
+  logic [63:0] want[$];
+  int ops[2] = '{3, 5};
+  bit sending;
+  foreach (ops[run]) begin
+    string name = $sformatf("burst of %0d ops", ops[run]);
+    start(8);
+    for (int i = 0; i < 100; i++) begin
+      mem[node_addr(i)]   = (i < 99) ? node_addr(i + 1) : 64'd0;
+      mem[node_addr(i)+8] = 64'(i);
+    end
+    allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, node_addr(1), 3'd3, slots);
+    probe_valid[0] = 1'b1;
+    probe_index[0] = index;
+    probe_line[0] = node_addr(1) >> 6;
+    probe_offset[0] = node_addr(1);
+    probe_gen[0] = ctx_gen;
+    idle(1);
+    sending = 0;
+    for (int k = 1; k <= ops[run]; k++) begin
+      allocate(0, `MPF_ALLOC_GRANT, index, ctx_gen, node_addr(k + 1), 3'd3, slots);
+      if (k < ops[run]) begin
+        probe_valid[0] = 1'b1;
+        probe_index[0] = index;
+        probe_line[0] = node_addr(k + 1) >> 6;
+        probe_offset[0] = node_addr(k + 1);
+        probe_gen[0] = ctx_gen;
+      end
+      if (k == 2) sending = u_chase.state_reg[0] == 4'd2;
+      idle(1);
+    end
+    idle(2);
+    wait_parked(index, 1000);
+    idle(20);
+
+    // op 1 probes beside the allocation, op 2 before the first read, op 3 with it, op 4 after it
+    ref_walk_clear(w);
+    void'(ref_walk_probe(w, node_addr(1)));
+    void'(ref_walk_probe(w, node_addr(2)));
+    ref_walk_send(w, node_addr(1));
+    void'(ref_walk_probe(w, node_addr(3), 1));
+    want.delete();
+    if (ops[run] <= 3) begin
+      e = ref_hop_chain(node_addr(1), 3'd3, slots, index, 8, ops[run]);
+    end else begin
+      // op 4 ends the chase and its grant starts another, with op 5 probing beside it
+      void'(ref_walk_probe(w, node_addr(4)));
+      e = ref_hop_chain(node_addr(5), 3'd3, slots, index, 8, 1);
+      want.push_back(node_addr(1));
+    end
+    foreach (e.reads[k]) want.push_back(e.reads[k]);
+    check(sending, {name, ": third op probes in the first read's sending cycle"});
+    check(cnt[`MPF_CNT_CHASE_OFFWALK] == w.offwalk, $sformatf(
+          "%s: CHASE_OFFWALK %0d, want %0d", name, cnt[`MPF_CNT_CHASE_OFFWALK], w.offwalk));
+    check(same_reads(read_log, want), $sformatf(
+          "%s: value reads (%0d, want %0d)", name, read_log.size(), want.size()));
+    check(live_hops(index, 1) == 1 && cnt[`MPF_CNT_DROP_CHASE_FULL] == 0, {
+          name, ": one chase parked"});
+  end
+endtask
+
+// a producer that passes its chase after the chase's first read has left restarts it
+task automatic case_overtaken();
+  slots_t slots = list_slots(48'h10_0000);
+  expect_t e;
+  walk_t w;
+  logic [8:0] index = 9'h0ba;
+  logic [63:0] want[$];
+  start(8);
+  for (int i = 0; i < 100; i++) begin
+    mem[node_addr(i)]   = (i < 99) ? node_addr(i + 1) : 64'd0;
+    mem[node_addr(i)+8] = 64'(i);
+  end
+  ref_walk_clear(w);
+  allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, node_addr(1), 3'd3, slots);
+  idle(1);
+  wait_reads(1, 100);
+  ref_walk_send(w, node_addr(1));
+
+  // ops on nodes 1 and 2 while the first word is out; the second one's grant restarts the chase
+  void'(ref_walk_probe(w, node_addr(1)));
+  probe(index, ctx_gen, node_addr(1));
+  grant(index, node_addr(2), slots);
+  void'(ref_walk_probe(w, node_addr(2)));
+  probe(index, ctx_gen, node_addr(2));
+  grant(index, node_addr(3), slots);
+  idle(2);
+  wait_parked(index, 1000);
+  idle(20);
+  e = ref_hop_chain(node_addr(3), 3'd3, slots, index, 8, 0);
+  want.push_back(node_addr(1));
+  foreach (e.reads[k]) want.push_back(e.reads[k]);
+  check(cnt[`MPF_CNT_CHASE_OFFWALK] == w.offwalk && w.offwalk == 1, $sformatf(
+        "overtaken: CHASE_OFFWALK %0d, want %0d", cnt[`MPF_CNT_CHASE_OFFWALK], w.offwalk));
+  check(same_reads(read_log, want), $sformatf(
+        "overtaken: restarted from the producer (%0d reads, want %0d)", read_log.size(), want.size()
+        ));
+  check(same_cands(cand_log, e.cands), "overtaken: candidates of the restarted chase only");
+endtask
+
+// a dropped producer op: the next op loads the read after the one made for its instance
+task automatic case_dropped_op();
+  slots_t slots = list_slots(48'h10_0000);
+  expect_t e;
+  walk_t w;
+  logic [8:0] index = 9'h0b8;
+  int nodes[$] = '{1, 3, 4, 7};
+  int last = 8;
+  start(8);
+  for (int i = 0; i < 100; i++) begin
+    mem[node_addr(i)]   = (i < 99) ? node_addr(i + 1) : 64'd0;
+    mem[node_addr(i)+8] = 64'(i);
+  end
+  ref_walk_clear(w);
+  allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, node_addr(1), 3'd3, slots);
+  idle(1);
+  wait_parked(index, 1000);
+  for (int k = 1; k <= 8; k++) ref_walk_send(w, node_addr(k));
+
+  // ops on nodes 1, 3 and 4 (the op on 2 is lost): each release is followed by its reads
+  for (int g = 0; g < 3; g++) begin
+    void'(ref_walk_probe(w, node_addr(nodes[g])));
+    probe(index, ctx_gen, node_addr(nodes[g]));
+    grant(index, node_addr(nodes[g] + 1), slots);
+    idle(2);
+    wait_parked(index, 400);
+    while (w.ahead.size() < 8) begin
+      last++;
+      ref_walk_send(w, node_addr(last));
+    end
+  end
+  idle(20);
+  e = ref_hop_chain(node_addr(1), 3'd3, slots, index, 8, 4);
+  check(w.offwalk == 0 && cnt[`MPF_CNT_CHASE_OFFWALK] == 0, $sformatf(
+        "dropped op: no off-walk end (CHASE_OFFWALK %0d)", cnt[`MPF_CNT_CHASE_OFFWALK]));
+  check(same_reads(read_log, e.reads), $sformatf(
+        "dropped op: eight reads ahead of node 4 (%0d reads, want %0d)",
+        read_log.size(),
+        e.reads.size()
+        ));
+
+  // two lost ops in a row are not followed
+  void'(ref_walk_probe(w, node_addr(nodes[3])));
+  probe(index, ctx_gen, node_addr(nodes[3]));
+  idle(20);
+  check(w.offwalk == 1 && cnt[`MPF_CNT_CHASE_OFFWALK] == 1, $sformatf(
+        "dropped op: two lost ops end the chase (CHASE_OFFWALK %0d)", cnt[`MPF_CNT_CHASE_OFFWALK]));
 endtask
 
 // an entry lives at most 64 ticks of its own age phase
@@ -1204,15 +1410,19 @@ function automatic logic [63:0] walk_node(input int list, input int i);
   return 64'h0000_4000_0000 + 64'(list) * 64'h100_0000 + 64'(i) * 64'hc0 + 64'(i % 4) * 64'h10;
 endfunction
 
+// The expected reads come from the walk reference. A jump whose node shares a hash with one of
+// the two reads it is compared with is followed, because the walk check sees only hashes.
 task automatic case_random_walks();
   slots_t slots = list_slots(48'h10_0000);
   logic [63:0] want[$];
-  logic [63:0] ahead[$];
   logic [63:0] p;
+  logic [63:0] chase_next;
   logic [8:0] index;
+  walk_t w;
   int pos[3];
   int list;
   int jumps;
+  int ends;
   int bad = 0;
   for (int run = 0; run < 2; run++) begin
     start(8);
@@ -1224,16 +1434,21 @@ task automatic case_random_walks();
       end
     end
     want.delete();
-    ahead.delete();
+    ref_walk_clear(w);
+    ends = 0;
     jumps = 0;
     pos = '{0, 0, 0};
     list = 0;
 
     // the op on node 0 of list 0 starts the chase: eight reads ahead
-    p = walk_node(0, 1);
-    for (int k = 1; k <= 8; k++) ahead.push_back(walk_node(0, k));
-    foreach (ahead[k]) want.push_back(ahead[k]);
-    allocate(index[0], `MPF_ALLOC_HOP, index, ctx_gen, p, 3'd3, slots);
+    p = walk_node(0, 0);
+    chase_next = walk_node(0, 1);
+    while (w.ahead.size() < 8) begin
+      want.push_back(chase_next);
+      ref_walk_send(w, chase_next);
+      chase_next = mem_word(chase_next);
+    end
+    allocate(index[0], `MPF_ALLOC_HOP, index, ctx_gen, walk_node(0, 1), 3'd3, slots);
     idle(1);
     for (int op = 0; op < 40; op++) begin
       logic [63:0] x;
@@ -1244,14 +1459,22 @@ task automatic case_random_walks();
         pos[list] = pos[list] + 100;
         x = walk_node(list, pos[list]);
         jumps++;
-        ahead.delete();
-        for (int k = 1; k <= 8; k++) ahead.push_back(walk_node(list, pos[list] + k));
-        foreach (ahead[k]) want.push_back(ahead[k]);
       end else begin
-        x = ahead.pop_front();
+        x = mem_word(p);
         pos[list] = pos[list] + 1;
-        ahead.push_back(mem_word(ahead[$]));
-        want.push_back(ahead[$]);
+      end
+      p = x;
+
+      // an off-walk end restarts the chase from the op's self-link candidate
+      if (ref_walk_probe(w, x)) begin
+        ends++;
+        ref_walk_clear(w);
+        chase_next = mem_word(x);
+      end
+      while (w.ahead.size() < 8) begin
+        want.push_back(chase_next);
+        ref_walk_send(w, chase_next);
+        chase_next = mem_word(chase_next);
       end
       probe(index, ctx_gen, x);
       grant(index, mem_word(x), slots);
@@ -1261,19 +1484,21 @@ task automatic case_random_walks();
     idle(20);
     if (!same_reads(
             read_log, want
-        ) || cnt[`MPF_CNT_CHASE_OFFWALK] != jumps || live_hops(
+        ) || cnt[`MPF_CNT_CHASE_OFFWALK] != ends || live_hops(
             index, 0
         ) != 1) begin
       bad++;
-      foreach (want[k]) if (k < read_log.size() && read_log[k] != want[k]) begin
+      foreach (want[k])
+      if (k < read_log.size() && read_log[k] != want[k]) begin
         $display("first difference at read %0d: %h, want %h", k, read_log[k], want[k]);
         break;
       end
       $display("random walks %0d: %0d reads (want %0d), CHASE_OFFWALK %0d (want %0d)", run,
-               read_log.size(), want.size(), cnt[`MPF_CNT_CHASE_OFFWALK], jumps);
+               read_log.size(), want.size(), cnt[`MPF_CNT_CHASE_OFFWALK], ends);
     end
+    $display("random walks %0d: %0d jumps, %0d off-walk ends", run, jumps, ends);
   end
-  check(bad == 0, "random walks: reads follow every jump, one CHASE_OFFWALK per jump");
+  check(bad == 0, "random walks: reads and CHASE_OFFWALK follow the walk reference");
 endtask
 
 // +CASE=<name> runs one case
@@ -1367,6 +1592,22 @@ task automatic run_cases();
   if (selected("second_hop")) begin
     $display("case second_hop");
     case_second_hop();
+  end
+  if (selected("probe_sending")) begin
+    $display("case probe_sending");
+    case_probe_sending();
+  end
+  if (selected("producer_burst")) begin
+    $display("case producer_burst");
+    case_producer_burst();
+  end
+  if (selected("overtaken")) begin
+    $display("case overtaken");
+    case_overtaken();
+  end
+  if (selected("dropped_op")) begin
+    $display("case dropped_op");
+    case_dropped_op();
   end
   if (selected("lifetime")) begin
     $display("case lifetime");

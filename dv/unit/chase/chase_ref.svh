@@ -181,3 +181,53 @@ function automatic void ref_prefetch(input cand_t cand, ref req_state_t st);
   if (canonical(cand.va, cand.ok) && cand.va[47:12] != '0 && !has_line(st.filter, cand.va[55:6]))
     st.filter.push_back(cand.va[55:6]);
 endfunction
+
+// walk check of one hop chase: reads the producer has not reached, and producer ops ahead of
+// the chase whose nodes it has not read yet
+localparam int REF_BEHIND_MAX = 2;
+
+typedef struct {
+  logic [63:0] ahead[$];
+  logic [63:0] behind[$];
+  int sent;
+  int offwalk;
+} walk_t;
+
+function automatic void ref_walk_clear(ref walk_t w);
+  w.ahead.delete();
+  w.behind.delete();
+  w.sent = 0;
+  w.offwalk = 0;
+endfunction
+
+// a read sent by the chase
+function automatic void ref_walk_send(ref walk_t w, input logic [63:0] va);
+  w.sent++;
+  if (w.behind.size() != 0) begin
+    if (ref_hash(w.behind[0]) != ref_hash(va)) w.offwalk++;
+    void'(w.behind.pop_front());
+  end else begin
+    w.ahead.push_back(va);
+  end
+endfunction
+
+// a later op of the producer loading va, with the reads the chase sent in the same cycle;
+// returns 1 when it ends the chase
+function automatic bit ref_walk_probe(ref walk_t w, input logic [63:0] va, input int sent_now = 0);
+  if (w.ahead.size() != 0) begin
+    if (ref_hash(w.ahead[0]) == ref_hash(va)) begin
+      void'(w.ahead.pop_front());
+      return 0;
+    end
+    if (w.ahead.size() >= 2 && ref_hash(w.ahead[1]) == ref_hash(va)) begin
+      void'(w.ahead.pop_front());
+      void'(w.ahead.pop_front());
+      return 0;
+    end
+  end else if (w.behind.size() < REF_BEHIND_MAX && w.sent - sent_now == 0) begin
+    w.behind.push_back(va);
+    return 0;
+  end
+  w.offwalk++;
+  return 1;
+endfunction
