@@ -564,6 +564,10 @@ binary (``$BUILD/chase/obj/Vtb_chase``) runs a single case when given
      - Two ops while the first word of a new chase is out: the second ends
        the chase with ``CHASE_OFFWALK`` and its grant restarts it two nodes
        on. Only the restarted chase sends candidates.
+   * - End at answer
+     - An off-walk probe one cycle before the first word arrives, and one in
+       the word's cycle: the word is taken, no candidate is sent, the entry
+       is freed without drain and is allocated again at once.
    * - Dropped op
      - A parked chase and ops on nodes 1, 3 and 4: the op on node 3 releases
        two hops and nothing ends. A later op two nodes past the expected one

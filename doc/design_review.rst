@@ -172,7 +172,7 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - high
      - An answer taken in the freeing cycle cancels the drain
        (``chase.rst``, Ending an entry).
-     - ``test-unit-chase`` (case ``random_walks``); ``a_answer_no_drain``
+     - ``test-unit-chase`` (case ``end_at_answer``); ``a_answer_no_drain``
    * - R3-3
      - Ops of a self-link producer one cycle apart reach the tracker before
        the chase has read ahead, so their probes are lost at hops 0 and a

@@ -1205,6 +1205,61 @@ task automatic case_overtaken();
   check(same_cands(cand_log, e.cands), "overtaken: candidates of the restarted chase only");
 endtask
 
+// An off-walk probe one cycle before the word arrives, or in its cycle: the word is taken and
+// the entry is freed without drain, so it is allocated again at once.
+task automatic case_end_at_answer();
+  slots_t slots = list_slots(48'h10_0000);
+  logic [8:0] index = 9'h0bc;
+  longint answer_at;
+  int lag = -1;
+  string name;
+  for (int run = 0; run < 3; run++) begin
+    name = run == 0 ? "end at answer, no probe" : run == 1 ?
+        "end at answer, probe a cycle before the word" : "end at answer, probe with the word";
+    start(8);
+    l2_latency_min = 30;
+    l2_latency_max = 30;
+    for (int i = 0; i < 100; i++) begin
+      mem[node_addr(i)]     = (i < 99) ? node_addr(i + 1) : 64'd0;
+      mem[node_addr(i)+8]   = 64'(i);
+      mem[list_b_addr(i)]   = (i < 99) ? list_b_addr(i + 1) : 64'd0;
+      mem[list_b_addr(i)+8] = 64'(i);
+    end
+    allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, node_addr(1), 3'd3, slots);
+    idle(1);
+    answer_at = -1;
+    for (int c = 0; c < 200 && answer_at < 0; c++) begin
+      @(posedge clk);
+      #3;
+      if (l2_rsp_valid) answer_at = cycle;
+    end
+    if (run == 0) begin
+      for (int c = 0; c < 50 && lag < 0; c++) begin
+        if (u_chase.s_word_valid && u_chase.s_word_owner == 0) lag = int'(cycle - answer_at);
+        @(posedge clk);
+        #3;
+      end
+      check(lag > 0, $sformatf("%s: word %0d cycles after the L2 answer", name, lag));
+    end else begin
+      // the probe is sampled at the end of the cycle in which it is driven
+      repeat (lag - (run == 1 ? 1 : 0)) @(posedge clk);
+      #2;
+      probe(index, ctx_gen, list_b_addr(0));
+      idle(3);
+      check(cnt[`MPF_CNT_CHASE_OFFWALK] == 1, $sformatf(
+            "%s: CHASE_OFFWALK %0d", name, cnt[`MPF_CNT_CHASE_OFFWALK]));
+      check(words_seen == 1 && u_chase.state_reg[0] == 4'd0 && !u_chase.drain_reg[0], {
+            name, ": word taken, entry freed without drain"});
+      check(cand_log.size() == 0, {name, ": no candidates from the ended entry"});
+      allocate(0, `MPF_ALLOC_RUNAHEAD, 9'h0be, ctx_gen, spread_addr(0), 3'd3, one_slot(48'h40));
+      idle(1);
+      idle(4);
+      check(read_log.size() == 2 && read_log[1] == spread_addr(0) && u_chase.state_reg[0] != 4'd0, {
+            name, ": entry 0 allocated and reading again"});
+    end
+  end
+endtask
+
 // a dropped producer op: the next op loads the read after the one made for its instance
 task automatic case_dropped_op();
   slots_t slots = list_slots(48'h10_0000);
@@ -1604,6 +1659,10 @@ task automatic run_cases();
   if (selected("overtaken")) begin
     $display("case overtaken");
     case_overtaken();
+  end
+  if (selected("end_at_answer")) begin
+    $display("case end_at_answer");
+    case_end_at_answer();
   end
   if (selected("dropped_op")) begin
     $display("case dropped_op");
