@@ -564,6 +564,11 @@ binary (``$BUILD/chase/obj/Vtb_chase``) runs a single case when given
      - Two ops while the first word of a new chase is out: the second ends
        the chase with ``CHASE_OFFWALK`` and its grant restarts it two nodes
        on. Only the restarted chase sends candidates.
+   * - End in sending
+     - An off-walk probe in the cycle a released chase is picked for its
+       read: the entry is ending in SENDING, the read still leaves, its word
+       is discarded, and the entry is freed once the answer releases the
+       drain.
    * - End at answer
      - An off-walk probe one cycle before the first word arrives, and one in
        the word's cycle: the word is taken, no candidate is sent, the entry

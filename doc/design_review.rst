@@ -162,7 +162,8 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - high
      - The entry still sends its read, moves to WAIT and is freed from there
        with drain set (``chase.rst``, Ending an entry).
-     - ``test-unit-chase`` (case ``timeout_reuse``); ``a_sending_completes``,
+     - ``test-unit-chase`` (cases ``end_in_sending``, ``timeout_reuse``);
+       ``a_sending_completes``,
        ``a_unanswered_wait_drains`` and the owner and generation assertions
        of ``mpf_chase_checker``
    * - R3-2

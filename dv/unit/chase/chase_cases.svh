@@ -1260,6 +1260,47 @@ task automatic case_end_at_answer();
   end
 endtask
 
+// an off-walk probe in the cycle a released chase is picked: the read still leaves, and the
+// entry drains and is freed without using the word
+task automatic case_end_in_sending();
+  slots_t slots = list_slots(48'h10_0000);
+  expect_t e;
+  logic [8:0] index = 9'h0c0;
+  logic [63:0] want[$];
+  bit ended_sending;
+  start(8);
+  for (int i = 0; i < 100; i++) begin
+    mem[node_addr(i)]     = (i < 99) ? node_addr(i + 1) : 64'd0;
+    mem[node_addr(i)+8]   = 64'(i);
+    mem[list_b_addr(i)]   = (i < 99) ? list_b_addr(i + 1) : 64'd0;
+    mem[list_b_addr(i)+8] = 64'(i);
+  end
+  e = ref_hop_chain(node_addr(1), 3'd3, slots, index, 8, 0);
+  allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, node_addr(1), 3'd3, slots);
+  idle(1);
+  wait_parked(index, 1000);
+  idle(20);
+
+  // the op on node 1 releases a hop, and the next op, off the walk, comes two cycles later
+  probe(index, ctx_gen, node_addr(1));
+  idle(1);
+  probe(index, ctx_gen, list_b_addr(0));
+  ended_sending = u_chase.state_reg[0] == 4'd2 && u_chase.ending_reg[0];
+  idle(200);
+  want = e.reads;
+  want.push_back(node_addr(9));
+  check(ended_sending, "end in sending: entry ending while in SENDING");
+  check(cnt[`MPF_CNT_CHASE_OFFWALK] == 1, $sformatf(
+        "end in sending: CHASE_OFFWALK %0d", cnt[`MPF_CNT_CHASE_OFFWALK]));
+  check(same_reads(read_log, want), $sformatf(
+        "end in sending: the read still leaves (%0d reads, want %0d)", read_log.size(), want.size()
+        ));
+  check(same_cands(cand_log, e.cands) && words_seen == 9,
+        "end in sending: the last word is discarded");
+  check(u_chase.state_reg[0] == 4'd0 && !u_chase.drain_reg[0] && live_hops(index, 0) == 0,
+        "end in sending: entry freed, drain released by the answer");
+endtask
+
 // a dropped producer op: the next op loads the read after the one made for its instance
 task automatic case_dropped_op();
   slots_t slots = list_slots(48'h10_0000);
@@ -1663,6 +1704,10 @@ task automatic run_cases();
   if (selected("end_at_answer")) begin
     $display("case end_at_answer");
     case_end_at_answer();
+  end
+  if (selected("end_in_sending")) begin
+    $display("case end_in_sending");
+    case_end_in_sending();
   end
   if (selected("dropped_op")) begin
     $display("case dropped_op");
