@@ -97,8 +97,8 @@ per entry.
      - Lifetime ticks since allocation. See `Lifetime`_.
    * - ending
      - 1
-     - Set when an entry is ended by a probe or by its age, until it is
-       freed. See `Ending an entry`_.
+     - Set when an entry is ended by the walk check or by its age, until it
+       is freed. See `Ending an entry`_.
    * - drain
      - 1
      - Set in a FREE entry whose read was abandoned by a timeout or an end
@@ -145,7 +145,7 @@ Entry states
      - ISSUE once the hop count is below the hop limit.
 
 Any state other than FREE, SENDING and BUSY leaves to FREE in the cycle after
-the entry is ended by a probe or by its age (see `Ending an entry`_).
+the entry is ended by the walk check or by its age (see `Ending an entry`_).
 
 Timeouts
 --------
@@ -317,8 +317,8 @@ every op of a self-link producer with an active chase, parked or not.
 Ending an entry
 ---------------
 
-An entry ended by a probe or by its age is marked ending and leaves the live
-set in the next cycle. An ending entry is not picked for a read, a local read
+An entry ended by the walk check or by its age is marked ending and leaves
+the live set in the next cycle. An ending entry is not picked for a read, a local read
 or the engine. What happens next depends on its state in that cycle.
 
 .. list-table::
@@ -353,10 +353,10 @@ meet in one cycle are taken in this order, and only the first is counted:
 #. a notice taken by the entry,
 #. a timeout,
 #. a cycle or read-limit end in stage 3,
-#. a probe off the walk,
+#. a walk-check end,
 #. the 64th lifetime tick.
 
-A word taken in the cycle of a probe or age end is kept, and the entry ends
+A word taken in the cycle of a walk-check or age end is kept, and the entry ends
 as in the table. An entry that is already ending counts nothing more, so a
 stage-3 result of an entry ended in BUSY is neither a cycle nor a read-limit
 end.
