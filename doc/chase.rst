@@ -318,8 +318,9 @@ Ending an entry
 ---------------
 
 An entry ended by the walk check or by its age is marked ending and leaves
-the live set in the next cycle. An ending entry is not picked for a read, a local read
-or the engine. What happens next depends on its state in that cycle.
+the live set in the next cycle. An ending entry is not picked for a read, a
+local read or the engine. What happens next depends on its state in that
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -503,11 +504,12 @@ Unit testbench
 --------------
 
 ``dv/unit/chase/run.sh`` (build folder ``$BUILD/chase``, default
-``build/chase``) builds ``mpf_chase`` with ``mpf_req``, both
-checkers, a translation stand-in with identity pages and the null and
-canonical checks, and an L2 model that answers value reads from a memory
-image after 20 to 40 cycles unless a case says otherwise (fixed seed). Expected reads and candidates come
-from a reference of the chase rules in ``chase_ref.svh``. The script prints
+``build/chase``) builds ``mpf_chase`` with ``mpf_req``, both checkers, a
+translation stand-in with identity pages and the null and canonical checks,
+and an L2 model that answers value reads from a memory image after 20 to 40
+cycles unless a case says otherwise (fixed seed). Verilator builds it with
+``NPROC`` jobs (2 when unset). Expected reads and candidates come from a
+reference of the chase rules in ``chase_ref.svh``. The script prints
 ``N passed, N failed`` last and exits non-zero on a failure. The simulation
 binary (``$BUILD/chase/obj/Vtb_chase``) runs a single case when given
 ``+CASE=<name>``, the name printed as ``case <name>``.
