@@ -748,6 +748,21 @@ are setup slacks at the slow corner.
      - 13,894.3
      - 442
      - 856
+   * - ``377395c``
+     - 132,407
+     - 10
+     - 16,369.2
+     - 824.1
+     - 17,193.3
+     - 199
+     - 518
+
+The run of ``377395c`` holds the walk check with its behind queues and the
+two-slot compare. Its worst path starts at the ``s_rnote_owner`` input and
+ends at an entry timer, and its register-to-register path runs from the
+engine's slot valid bits to the event counts. No run between ``4f7a33e``
+and ``377395c`` is recorded, so the growth in cells is not split between the
+walk check and the changes before it.
 
 Commit ``4f7a33e`` already holds the walk history, the lifetime counters and
 the payload RAMs. The worst path starts at the ``s_rnote_owner`` input and ends
