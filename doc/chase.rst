@@ -35,7 +35,7 @@ The payload (208 bits) is held in two 32-word 1R1W RAMs behind
 ``mpf_ram_1r1w``, one per allocation lane, because two allocations can arrive
 in one cycle. The entry records which lane's RAM holds its payload. The RAM is
 read in the cycle an entry is picked for the engine and read again at the same
-address while the engine stalls. Every other field is in flops, about 310 bits
+address while the engine stalls. Every other field is in flops, about 350 bits
 per entry.
 
 .. list-table::
@@ -88,17 +88,21 @@ per entry.
      - 128
      - Hashes of the VAs of the last eight reads of a hop entry, read ``n``
        (counted from 1) in slot ``(n - 1) mod 8``.
+   * - behind queue
+     - 34
+     - Count (0 to 2) and hashes of producer ops ahead of a hop entry. See
+       `Walk check`_.
    * - age
      - 6
      - Lifetime ticks since allocation. See `Lifetime`_.
    * - ending
      - 1
-     - Set when an entry is ended while it is in SENDING or BUSY. See
-       `Walk check`_.
+     - Set when an entry is ended by the walk check or by its age, until it
+       is freed. See `Ending an entry`_.
    * - drain
      - 1
-     - Set in a FREE entry whose read was abandoned by a timeout and is not
-       yet answered. See `Timeouts`_.
+     - Set in a FREE entry whose read was abandoned by a timeout or an end
+       and is not yet answered. See `Timeouts`_.
 
 Entry states
 ------------
@@ -141,7 +145,7 @@ Entry states
      - ISSUE once the hop count is below the hop limit.
 
 Any state other than FREE, SENDING and BUSY leaves to FREE in the cycle after
-the entry is ended by a probe or by its age (see `Walk check`_).
+the entry is ended by the walk check or by its age (see `Ending an entry`_).
 
 Timeouts
 --------
@@ -164,7 +168,9 @@ Allocation
 ----------
 
 Allocations arrive valid-only on two lanes. Lane 0 takes the lowest free
-entry and lane 1 the highest. An allocation whose generation differs from
+entry and lane 1 the highest, so the two lanes never take the same entry. When
+both lanes need an entry and exactly one is free, lane 0 takes it and lane 1's
+allocation is dropped. An allocation whose generation differs from
 ``ctx_gen`` is dropped (``DROP_STALE``), and an allocation that needs an entry
 and finds none free is dropped (``DROP_CHASE_FULL``). ``RUNAHEAD`` counts the
 run-ahead allocations taken.
@@ -177,8 +183,9 @@ hop (see `Hop chase`_). Otherwise it starts a hop chase from its VA, whatever
 its kind. The first rule keeps the ops that reach the last link stage within
 two cycles of a hop-allocating op, before ``m_hop_valid`` shows the new
 entry, from starting a second chase. The second restarts a chase in the cycle
-after an op has ended it (see `Walk check`_). An allocation of the new generation in the cycle of a context switch is taken
-after the entries are cleared.
+after an op has ended it (see `Walk check`_). An allocation of the new
+generation in the cycle of a context switch is taken after the entries are
+cleared.
 
 Read issue
 ----------
@@ -239,11 +246,13 @@ Hop chase
 
 The hop count of an entry is the number of hops it runs ahead of the retiring
 producer. It increments when a read of the entry is sent (the SENDING cycle)
-and decrements, never below 0, for every probe whose index and generation
-equal the entry's producer index and generation. Each later op of the
-producer sends such a probe, so it releases exactly one hop wherever the
-entry is, walking or parked. The allocating op's own probe leaves
-``mpf_link`` one cycle before its allocation and is not counted.
+and decrements for every probe whose index and generation equal the entry's
+producer index and generation and that passes the walk check. Each later op
+of the producer sends such a probe, so it releases one hop wherever the entry
+is, walking or parked. The allocating op's own probe leaves ``mpf_link`` one
+cycle before its allocation and is not counted. A probe in the cycle of the
+allocation comes from the next op and is the first op ahead of the new chase
+(see `Walk check`_).
 
 A hop entry updated in stage 3 goes to ISSUE with the next VA when its hop
 count is below the hop limit, and to PARK with the next VA otherwise. The
@@ -252,10 +261,9 @@ hop limit is ``ctrl_hop_limit``, and a value above ``MPF_HOP_MAX`` (8) acts as
 parked entry goes back to ISSUE in the cycle after its hop count falls below
 the limit, so the chase stays at most the hop limit ahead of the producer.
 A lower limit written while the chase is further ahead parks it until the
-producer has caught up. A notice
-(non-canonical, null page, duplicate line in the filter, fault, L2 error)
-ends the chain, which is how a null-terminated list ends at the null page
-and how a cyclic list stops at the filter.
+producer has caught up. A notice (non-canonical, null page, duplicate line in
+the filter, fault, L2 error) ends the chain, which is how a null-terminated
+list ends at the null page and how a cyclic list stops at the filter.
 
 ``m_hop_valid`` and ``m_hop_index`` decode the entry registers: valid for
 every live hop entry.
@@ -264,23 +272,95 @@ Walk check
 ----------
 
 A probe carries the full VA of the producer op's load (``s_probe_line`` and
-``s_probe_offset``). For each live hop entry whose producer index and
-generation equal the probe's, with a hop count of 1 or more, the probe VA's
-hash is compared with walk history slot ``(reads - hops) mod 8``, which holds
-the read made for the instance the op has just loaded. The hash is
-``VA[15:0] ^ VA[31:16] ^ VA[47:32]``. When they differ the entry ends with
-``CHASE_OFFWALK``. The grant that the same op sends one cycle later then finds
-no live entry and starts a new chase from the op's self-link candidate. The
-link bank sends a grant from every op of a self-link producer with an active
-chase, parked or not.
+``s_probe_offset``). It is compared, as a 16-bit hash
+``VA[15:0] ^ VA[31:16] ^ VA[47:32]``, with the walk of every live hop entry
+whose producer index and generation equal the probe's. A read sent in the
+probe's cycle is counted first, so a probe in the SENDING cycle of a chase
+at hop count 0 is compared with the read being sent.
 
-An entry ended by a probe or by its age is marked ending and leaves the
-live set in the next cycle. It is freed in that cycle, or, when it is in SENDING
-or BUSY, in the first cycle after that step. An ending entry is not picked
-for a read, a local read or the engine, and its engine result frees it. An
-entry freed from WAIT is drained as after a timeout. A probe or age end in
-the cycle of a notice, a timeout or a stage-3 end of the same entry is not
-counted, so every end has one reason.
+When the hop count is 1 or more, the chase is ahead of the producer, and the
+probe must match one of the two oldest reads that no probe has yet matched.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Probe matches
+     - Result
+   * - The oldest unmatched read, history slot ``(reads - hops) mod 8``
+     - One hop is released.
+   * - The next read, with a hop count of 2 or more
+     - Two hops are released. The op before this one was dropped before
+       the link table and sent no probe.
+   * - Neither
+     - The entry ends with ``CHASE_OFFWALK``.
+
+When the hop count is 0, the producer has caught up with the chase or passed
+it, and the probe's node has not been read yet. Up to the cycle in which the
+entry sends its first read, the probe hash is placed in the entry's behind
+queue, which holds the hashes of up to ``BEHIND_MAX`` (2) producer ops ahead
+of the chase, oldest first. This covers the ops that reach the tracker
+before a new chase has read anything. While the queue is not empty, each
+read that the entry sends is compared with the oldest hash in it instead of
+raising the hop count. A match removes that hash, and a mismatch ends the
+entry with ``CHASE_OFFWALK``. A probe in the cycle of a hop allocation that
+starts a chase is placed in the new entry's queue.
+
+A probe at hop count 0 ends the entry with ``CHASE_OFFWALK`` when the queue
+is full or the entry sent its first read in an earlier cycle. A chase that
+its producer has passed reads one node per value-read latency and cannot
+catch up, so it is restarted rather than followed from behind. The grant
+that the same op sends one cycle later finds no live entry and starts a new
+chase from the op's self-link candidate. The link bank sends a grant from
+every op of a self-link producer with an active chase, parked or not.
+
+Ending an entry
+---------------
+
+An entry ended by the walk check or by its age is marked ending and leaves
+the live set in the next cycle. An ending entry is not picked for a read, a
+local read or the engine. What happens next depends on its state in that
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - State
+     - Result
+   * - SENDING
+     - The read is still sent (value read or follow), and the entry moves to
+       WAIT or FOLLOW as usual. It is freed from there in the next cycle.
+   * - WAIT
+     - Freed. The entry is drained (see `Timeouts`_) unless its word or
+       notice is taken in the cycle it is freed, which cancels the drain.
+   * - BUSY
+     - The engine finishes the word and sends its candidates. The result
+       frees the entry, with no next hop and no cycle or read-limit end.
+   * - Any other
+     - Freed, with no drain because no read of the entry is outstanding.
+
+The SENDING case keeps the read's answer tied to a drained entry. Freeing
+the entry at once would let its 3-bit entry generation wrap while the read
+waits behind a slow walk, and a later chase in the entry could then take the
+old word. The WAIT case never drains an entry that has its answer, because
+no second answer will come to release it.
+
+Every chase end is counted once, under one of ``DROP_TIMEOUT``,
+``CHASE_CYCLE``, ``CHASE_LIFETIME`` and ``CHASE_OFFWALK``, or under the drop
+reason of a notice, which the unit that dropped the read counts. Ends that
+meet in one cycle are taken in this order, and only the first is counted:
+
+#. a notice taken by the entry,
+#. a timeout,
+#. a cycle or read-limit end in stage 3,
+#. a walk-check end,
+#. the 64th lifetime tick.
+
+A word taken in the cycle of a walk-check or age end is kept, and the entry ends
+as in the table. An entry that is already ending counts nothing more, so a
+stage-3 result of an entry ended in BUSY is neither a cycle nor a read-limit
+end.
 
 Cycle and read limit
 --------------------
@@ -359,7 +439,8 @@ Counters
    * - ``HOPS``
      - Read sent by a hop entry, value read or local read.
    * - ``CHASE_OFFWALK``
-     - Hop entry ended by a probe off its walk. At most one per probe lane.
+     - Hop entry ended by the walk check (see `Walk check`_). At most one
+       per probe lane and one for the read being sent.
    * - ``CHASE_CYCLE``
      - Hop entry ended on a next VA already in its walk history.
    * - ``CHASE_LIFETIME``
@@ -369,26 +450,66 @@ Counters
 Assertions
 ----------
 
-``rtl/sva/mpf_chase_checker.sv`` checks that no entry stays in a timed state
-for more than ``CHASE_TIMEOUT`` cycles, and that an entry moves to READY only
-on a word whose ``owner_gen`` equals the one its own read left with (tracked by
-the checker from ``m_vread`` and ``m_lread``) and never from FREE. It also
-checks that a value read or local read never leaves with an owner and
-``owner_gen`` still carried by an unanswered read. Two further assertions
-bound the lifetime and the hop chases: no entry stays out of FREE for more
-than 4,096 + 32 cycles (the 32 cover a read or an engine step finished after
-the end), and no two live hop entries share a producer index and context
-generation.
+The checker ``rtl/sva/mpf_chase_checker.sv`` is bound to ``mpf_chase`` and
+holds these concurrent assertions. The checker tracks the ``owner_gen`` of
+each entry's last read from ``m_vread`` and ``m_lread``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Rule
+   * - ``a_entry_bounded``
+     - No entry stays in a timed state for more than ``CHASE_TIMEOUT``
+       cycles.
+   * - ``a_entry_lifetime``
+     - No entry stays out of FREE for more than 4,096 + 32 cycles. The 32
+       cover a read or an engine step finished after the end.
+   * - ``a_one_hop_per_producer``
+     - No two live hop entries share a producer index and context
+       generation.
+   * - ``a_word_own_generation``
+     - An entry moves to READY only on a word whose ``owner_gen`` equals
+       that of its own read.
+   * - ``a_word_not_to_free``
+     - A word for a FREE entry never moves it to READY.
+   * - ``a_vread_id_unique``, ``a_lread_id_unique``
+     - A value read or local read never leaves with an owner and
+       ``owner_gen`` still carried by an unanswered read.
+   * - ``a_sending_completes``
+     - An entry in SENDING moves to FOLLOW, or to WAIT with its value read
+       on ``m_vread`` in the next cycle, whether or not it is ending.
+   * - ``a_ending_frees``
+     - An ending entry outside SENDING and BUSY is FREE in the next cycle.
+   * - ``a_unanswered_wait_drains``
+     - An entry that leaves WAIT for FREE without its answer is drained.
+   * - ``a_answer_no_drain``
+     - An entry that takes its answer is not drained in the next cycle.
+   * - ``a_drain_only_free``
+     - Only a FREE entry is drained.
+   * - ``a_behind_only_at_zero``
+     - A hop entry with producer ops in its behind queue has a hop count of
+       0, and the queue holds at most two.
+   * - ``a_one_end_reason``
+     - At most one counted end per entry and cycle, and none after an end
+       or a notice of the same allocation.
+   * - ``a_alloc_distinct``
+     - The two allocation lanes never take the same entry.
+   * - ``a_last_entry_to_lane0``
+     - With one entry free and both lanes allocating, lane 0 takes it and
+       ``DROP_CHASE_FULL`` counts exactly one in the next cycle.
 
 Unit testbench
 --------------
 
 ``dv/unit/chase/run.sh`` (build folder ``$BUILD/chase``, default
-``build/chase``) builds ``mpf_chase`` with ``mpf_req``, both
-checkers, a translation stand-in with identity pages and the null and
-canonical checks, and an L2 model that answers value reads from a memory
-image after 20 to 40 cycles unless a case says otherwise (fixed seed). Expected reads and candidates come
-from a reference of the chase rules in ``chase_ref.svh``. The script prints
+``build/chase``) builds ``mpf_chase`` with ``mpf_req``, both checkers, a
+translation stand-in with identity pages and the null and canonical checks,
+and an L2 model that answers value reads from a memory image after 20 to 40
+cycles unless a case says otherwise (fixed seed). Verilator builds it with
+``NPROC`` jobs (2 when unset). Expected reads and candidates come from a
+reference of the chase rules in ``chase_ref.svh``. The script prints
 ``N passed, N failed`` last and exits non-zero on a failure. The simulation
 binary (``$BUILD/chase/obj/Vtb_chase``) runs a single case when given
 ``+CASE=<name>``, the name printed as ``case <name>``.
@@ -428,7 +549,36 @@ binary (``$BUILD/chase/obj/Vtb_chase``) runs a single case when given
        eight value reads on B.
    * - Second hop
      - Three hop allocations of one producer in four cycles, with probes:
-       one live hop entry, one chain of reads.
+       one live hop entry, one chain of reads that parks eight nodes ahead
+       of the third op.
+   * - Probe in sending
+     - A probe in the SENDING cycle of the first read at hop count 0, once
+       on the walk and once on another list: the first releases the read
+       (nine reads, then park), the second ends the chase with
+       ``CHASE_OFFWALK`` and the op's grant starts a chase on the other
+       list. Expected ends come from a reference of the walk check.
+   * - Producer burst
+     - Ops one cycle apart from the allocating op, each probe beside the
+       previous op's grant. Three ops are followed from behind (eleven
+       reads, then park). Five ops end the chase at the fourth, and the
+       fourth op's grant restarts it.
+   * - Overtaken
+     - Two ops while the first word of a new chase is out: the second ends
+       the chase with ``CHASE_OFFWALK`` and its grant restarts it two nodes
+       on. Only the restarted chase sends candidates.
+   * - End in sending
+     - An off-walk probe in the cycle a released chase is picked for its
+       read: the entry is ending in SENDING, the read still leaves, its word
+       is discarded, and the entry is freed once the answer releases the
+       drain.
+   * - End at answer
+     - An off-walk probe one cycle before the first word arrives, and one in
+       the word's cycle: the word is taken, no candidate is sent, the entry
+       is freed without drain and is allocated again at once.
+   * - Dropped op
+     - A parked chase and ops on nodes 1, 3 and 4: the op on node 3 releases
+       two hops and nothing ends. A later op two nodes past the expected one
+       ends the chase.
    * - Lifetime
      - A parked chase released every 200 cycles ends with
        ``CHASE_LIFETIME`` between 4,032 and 4,100 cycles after allocation.
@@ -442,8 +592,8 @@ binary (``$BUILD/chase/obj/Vtb_chase``) runs a single case when given
    * - Random walks
      - Two producers (one per bank), each making 40 ops over three lists and
        jumping to an unread node of another list at about one op in five:
-       the reads equal the walk reference's, with one ``CHASE_OFFWALK`` per
-       jump.
+       the reads and the ``CHASE_OFFWALK`` count equal those of the walk
+       reference in ``chase_ref.svh``, which compares hashes as the RTL does.
    * - Null-terminated list
      - Five nodes: the read at VA 0 gets ``NULL`` and the chain ends.
    * - Run-ahead
@@ -470,6 +620,10 @@ binary (``$BUILD/chase/obj/Vtb_chase``) runs a single case when given
    * - Full tracker
      - 34 allocations: 32 taken, two ``DROP_CHASE_FULL``, 16 reads in the
        read table and 16 ``DROP_ORT_FULL`` notices, answered reads complete.
+   * - Last entry
+     - 31 allocations, then one on each lane with one entry free: lane 0's
+       allocation is taken and read, lane 1's is dropped with
+       ``DROP_CHASE_FULL``.
    * - TLB flush
      - Reads held in the output queue and at its input are withdrawn or
        dropped with a notice and ``DROP_TLB_STALE``, every read is answered
@@ -488,6 +642,70 @@ binary (``$BUILD/chase/obj/Vtb_chase``) runs a single case when given
        ``DUP`` notice and a ``CEVT_DUP`` event for their producer, in order
        with the ``CEVT_WORD`` events. ``NULL`` and ``L2_ERR`` notices and
        hop entries give no ``CEVT_DUP``.
+
+Walk check results
+------------------
+
+The walk check was measured on the kernel and synthetic traces of the
+top-level testbench. Before is commit ``530a8b1``, which did not compare a
+probe at hop count 0, and after is the walk check described above. Covered
+L1 misses come from the memory-timing replay (``make test-timing-<trace>``),
+and the list figures of the back-to-back replay come from
+``make test-top-kernel_list`` and ``make test-top-trace_cyclic_lists``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Figure
+     - Before
+     - After
+     - Trace
+   * - Covered L1 misses, list
+     - 66.0%
+     - 72.6%
+     - ``list``
+   * - Covered L1 misses, tree
+     - 6.9%
+     - 8.7%
+     - ``tree``
+   * - Covered L1 misses, hash
+     - 47.7%
+     - 53.6%
+     - ``hash``
+   * - Covered L1 misses, cyclic lists
+     - 66.4%
+     - 67.8%
+     - ``cyclic_lists``
+   * - Covered L1 misses, SpMV
+     - 74.1%
+     - 74.1%
+     - ``spmv``
+   * - Value reads issued, back-to-back list walk
+     - 413
+     - 2,926
+     - ``list``
+   * - ``CHASE_OFFWALK``, back-to-back list walk
+     - 73
+     - 3,072
+     - ``list``
+   * - Node lines of the 64-node cyclic list value-read while walked,
+       back-to-back
+     - 49 of 63
+     - 18 of 63
+     - ``cyclic_lists``
+   * - Node lines of the 1,500-node cyclic list value-read while walked,
+       back-to-back
+     - 92 of 866
+     - 338 of 866
+     - ``cyclic_lists``
+
+In the back-to-back replay the list producer retires an op every one or two
+cycles, so it passes every chase within a few ops, and each restarted chase
+sends about one read. Over the whole cyclic-lists trace, ``DROP_FILTER``
+rose from 168 to 478 and ``CHASE_CYCLE`` fell from 378 to 0, since restarted
+chases end before they complete a pass of a short cycle. Why the 64-node
+list in particular loses value reads was not traced.
 
 Synthesis
 ---------
@@ -530,6 +748,21 @@ are setup slacks at the slow corner.
      - 13,894.3
      - 442
      - 856
+   * - ``377395c``
+     - 132,407
+     - 10
+     - 16,369.2
+     - 824.1
+     - 17,193.3
+     - 199
+     - 518
+
+The run of ``377395c`` holds the walk check with its behind queues and the
+two-slot compare. Its worst path starts at the ``s_rnote_owner`` input and
+ends at an entry timer, and its register-to-register path runs from the
+engine's slot valid bits to the event counts. No run between ``4f7a33e``
+and ``377395c`` is recorded, so the growth in cells is not split between the
+walk check and the changes before it.
 
 Commit ``4f7a33e`` already holds the walk history, the lifetime counters and
 the payload RAMs. The worst path starts at the ``s_rnote_owner`` input and ends

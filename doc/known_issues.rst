@@ -58,21 +58,6 @@ Design
 
    * - Item
      - Reason
-   * - Review cases R3-3, R3-4 and R3-6 open
-     - A burst of producer ops one or two cycles apart ends a hop chase off
-       its walk and restarts it every few ops (R3-3), a dropped producer op
-       ends an on-walk chase (R3-4), and a probe in the read's sending cycle
-       is not compared (R3-6) (``design_review.rst``). A fix that holds a
-       chase that its producer has overtaken was built and then left out,
-       because under the back-to-back replay it stopped nearly every hop
-       chase (``kernel_list`` value reads 428 to 0, and the cyclic-lists
-       checks failed).
-   * - Review cases R3-1, R3-2, R3-5 and R3-7 stated loosely
-     - The RTL drains an entry ended in SENDING, frees without drain an
-       entry whose answer arrives in its freeing cycle, drops lane 1's
-       allocation when one entry is free, and counts one end reason per
-       chase, but ``chase.rst`` does not yet state these rules in those words
-       and no assertion checks them.
    * - ``kernel_spmv8_rows`` overflows the observation buffer
      - Every ``col_idx`` and ``val`` load of a row is a consumer of
        ``row_ptr[i]``, so 16 observations wait for the next row's op beside
@@ -88,12 +73,6 @@ Design
        by a data-dependent compare, so the chase is ended off its walk at
        about every second level. This cause was found by reading the rules,
        not by a probe.
-   * - Hop chase behind a fast producer
-     - In the back-to-back replay the producer passes about 16 nodes during
-       one value read, so a hop chase is overtaken, compared with a read for
-       an instance already passed and restarted (``CHASE_OFFWALK``, 73 in
-       ``test-top-kernel_list``). Only the timing replay shows how far ahead
-       a chase reads.
    * - Stride table area
      - The table is held in flops with two read and two write ports, so that
        every record trains without a drop. ``mpf_stride`` has 261,142 cells
@@ -115,36 +94,32 @@ Design
      - The walk and cycle checks compare 16-bit hashes. Two node VAs that
        differ above bit 15 can share a hash, which ends a chase early as a
        cycle or lets an off-walk op pass. The next op is checked again.
+       Because a probe is compared with two reads to follow a dropped op,
+       an off-walk op passes when its hash equals either. Lists laid out at
+       regular strides alias often: in ``test-unit-chase`` (case
+       ``random_walks``) node 207 of the second list and node 203 of the
+       third, 16 MiB apart, share a hash.
    * - Filter kept across a context switch
      - The first value read of a new context to a line the old context
        requested within the filter window is dropped as a duplicate and
        ends its chain.
-   * - Walk reference of ``withdraw`` follows review case R3-6
-     - The reference walk check that sets the expected withdrawals also takes
-       a probe in the sending cycle of a read made at ``hops`` 0 as not
-       compared, as the RTL does. In ``test-top-withdraw`` 5 of the 36
-       stalled segments are explained only that way. ``interface.rst`` does
-       not order the two, and the case stays open as R3-6.
-   * - Completeness with chasing on
-     - Hop reads, and run-ahead reads and their consumer prefetches with the
-       K limit at 1, are checked as needs against counted endings
-       (``verification.rst``). Hop consumer prefetches, run-ahead with K
-       above 1 and direct candidates of run-ahead ops are still only
-       allowed. The needs of one run-ahead op are grouped, but the check of
-       the endings is an aggregate over the test, so one counted ending can
-       still excuse a need of another chase. The counters do not say which
-       chase an ending belongs to, and no per-chase check has been built.
-       The excuses also take in drops that other sources reach, such as
-       ``DROP_DISABLED`` of stride candidates (91 in
-       ``test-top-drop_chase_evt``, where the check passes with 784 endings
-       called for and 900 counted).
-   * - Observation buffer timing in the model
-     - The model runs every link op in its own retire group, before the
-       group's observations are written. An op that waits in a bank queue
-       frees its observations later in the RTL, so with a full buffer and a
-       queue backlog the two can count different expiries. This was found by
-       reading the rules, and no test has probed it. On ``spmv8_rows``, the
-       one kernel that fills the buffer, both count 30,220.
+   * - Hop chase behind a fast producer
+     - A producer whose ops come faster than its value reads return passes
+       its chase, which is then ended with ``CHASE_OFFWALK`` and restarted
+       from the producer's node by the grant of the ending op. Under the
+       back-to-back replay this happens every few ops of a list walk, and
+       each restarted chase sends about one read
+       (``test-top-kernel_list`` reports ``CHASE_OFFWALK``).
+   * - Walk check in ``interface.rst``
+     - The walk-check paragraph of ``interface.rst`` still says that an op
+       at ``hops`` 0 is not compared. The RTL follows ``chase.rst``, where
+       such an op enters the behind queue of a new chase or ends a chase
+       that its producer has passed, and where one dropped op is followed.
+   * - Dropped producer ops
+     - The walk check follows one dropped producer op while the chase is at
+       least two hops ahead. Two dropped ops in a row, or one dropped op with
+       the chase a single hop ahead, end an on-walk chase with
+       ``CHASE_OFFWALK``, and the next op restarts it.
 
 Verification
 ------------
@@ -203,3 +178,29 @@ Verification
        checked only by ``make gls-reset``, with idle inputs. Reset under
        traffic runs on the netlist only in two-state form, and only where a
        test in ``GLS_TESTS`` does it.
+   * - Walk reference of ``withdraw`` follows review case R3-6
+     - The reference walk check that sets the expected withdrawals also takes
+       a probe in the sending cycle of a read made at ``hops`` 0 as not
+       compared, as the RTL does. In ``test-top-withdraw`` 5 of the 36
+       stalled segments are explained only that way. ``interface.rst`` does
+       not order the two, and the case stays open as R3-6.
+   * - Completeness with chasing on
+     - Hop reads, and run-ahead reads and their consumer prefetches with the
+       K limit at 1, are checked as needs against counted endings
+       (``verification.rst``). Hop consumer prefetches, run-ahead with K
+       above 1 and direct candidates of run-ahead ops are still only
+       allowed. The needs of one run-ahead op are grouped, but the check of
+       the endings is an aggregate over the test, so one counted ending can
+       still excuse a need of another chase. The counters do not say which
+       chase an ending belongs to, and no per-chase check has been built.
+       The excuses also take in drops that other sources reach, such as
+       ``DROP_DISABLED`` of stride candidates (91 in
+       ``test-top-drop_chase_evt``, where the check passes with 784 endings
+       called for and 900 counted).
+   * - Observation buffer timing in the model
+     - The model runs every link op in its own retire group, before the
+       group's observations are written. An op that waits in a bank queue
+       frees its observations later in the RTL, so with a full buffer and a
+       queue backlog the two can count different expiries. This was found by
+       reading the rules, and no test has probed it. On ``spmv8_rows``, the
+       one kernel that fills the buffer, both count 30,220.
