@@ -548,17 +548,24 @@ A hop chase follows the producer's actual walk. It keeps ``hops``, the reads
 it has sent less the producer's later ops (never below 0), and the hashes of
 the VAs of its last eight reads. The hash of a VA is ``VA[15:0] ^ VA[31:16] ^
 VA[47:32]``, so two node VAs that differ only in bits 15:0, such as two nodes
-in one line, never share a hash. Every later op of the producer with ``hops``
-of 1 or more is compared, by the hash of the VA it loaded, with the chase's
-``hops``-th most recent read (the most recent one when ``hops`` is 1), which is
-the chase's address for that instance. The value of ``hops`` is taken before
-the op releases its hop. When the hashes differ the chase is off the walk. It
+in one line, never share a hash. A read sent in the cycle of an op's probe
+counts before the probe. Every later op of the producer with ``hops`` of 1 or
+more is compared, by the hash of the VA it loaded, with the chase's oldest
+read that no op has matched yet, which is the chase's address for that
+instance. A match releases one hop. With ``hops`` of 2 or more, a match with
+the read after that one releases two hops, because the op before was dropped
+before the link table. Any other hash means the chase is off the walk. It
 ends (``CHASE_OFFWALK``) and stops holding the producer from the next cycle,
 so the op's own hop allocation or grant, which follows its probe by one
-cycle, starts a new chase from the op's value. An op with ``hops`` at 0 is
-not compared. A chase that has fallen behind its producer is therefore
-compared against a read made for an instance the producer has already passed,
-so it is restarted from the producer's position in the same way.
+cycle, starts a new chase from the op's value.
+
+An op with ``hops`` at 0 has caught up with the chase. Until the chase sends
+its first read, up to two such ops are held, oldest first, and each read the
+chase sends must match the oldest of them, or the chase ends
+(``CHASE_OFFWALK``). An op at ``hops`` 0 after the first read, or a third one
+before it, ends the chase in the same way, because a chase that its producer
+has passed cannot catch up. The op's grant then starts a new chase from the
+op's position.
 
 A hop chase ends, with its last word's candidates still sent, in these cases:
 

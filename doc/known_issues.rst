@@ -110,11 +110,6 @@ Design
        back-to-back replay this happens every few ops of a list walk, and
        each restarted chase sends about one read
        (``test-top-kernel_list`` reports ``CHASE_OFFWALK``).
-   * - Walk check in ``interface.rst``
-     - The walk-check paragraph of ``interface.rst`` still says that an op
-       at ``hops`` 0 is not compared. The RTL follows ``chase.rst``, where
-       such an op enters the behind queue of a new chase or ends a chase
-       that its producer has passed, and where one dropped op is followed.
    * - Dropped producer ops
      - The walk check follows one dropped producer op while the chase is at
        least two hops ahead. Two dropped ops in a row, or one dropped op with
