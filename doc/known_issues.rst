@@ -55,17 +55,18 @@ Sign-off
      - The netlist checks use the ``MPF_SMALL`` netlist (``verification.rst``,
        Gate-level checks). No full-size netlist and no routed netlist has been
        simulated, and no run is timed with annotated delays.
-   * - Two top-level tests on the netlist
+   * - Part of the top-level tests on the netlist
      - The reference model keeps the full table sizes, so only tests whose
        working set fits the reduced tables can run on the netlist. Of 30
-       directed and chase tests run on the ``MPF_SMALL`` RTL, 13 pass and 17
-       fail against full-size expectations, and ``make gls-test`` runs
-       ``list_walk`` and ``one_pc_loop``.
+       directed and chase tests run on the ``MPF_SMALL`` RTL, 13 pass and run
+       in ``make gls-test``, and 17 fail against full-size expectations
+       (``verification.rst``, Gate-level checks). No kernel, trace or drop
+       test has been run at the reduced sizes.
    * - Gate-level X checks at reset only
      - ``make gls-test`` is two-state, so X propagation in the netlist is
-       checked only by ``make gls-reset``, with idle inputs. Reset under
-       traffic runs on the netlist only in two-state form, and only where a
-       test in ``GLS_TESTS`` does it.
+       checked only by ``make gls-reset``, with idle inputs. Reset in
+       mid-traffic runs on the netlist in two-state form only
+       (``reset_traffic`` and ``reset_request``).
 
 Design
 ------

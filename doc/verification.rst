@@ -915,10 +915,11 @@ target.
 
 The reference model implements the full table sizes, so at the reduced sizes
 a test keeps its expectations only when its working set fits the smaller
-tables. ``GLS_TESTS`` lists such tests and defaults to ``list_walk`` and
-``one_pc_loop``. Between them they exercise retire decoding, stride and link
-training, a hop chase with value reads and L2 answers, walks and the
-micro-TLB, the filter and the counter readout over APB.
+tables. ``GLS_TESTS`` lists such tests and defaults to the 13 that pass on the
+RTL at ``MPF_SMALL`` (table below). They cover stride and link training, hop
+chases with value reads and L2 answers, walks, the null and non-canonical
+checks, reset in mid-traffic, the first cycle after reset, the registers and
+the noise target.
 
 Verilator does not run UDPs, and the PDK flop models reach ``D`` and ``CLK``
 only through the delayed nets of their timing checks. ``make gls-test``
@@ -931,7 +932,7 @@ the module hierarchy of the netlist kept (``build/gls/net/mpf_top_flat.v``).
 The timing blocks of the models are stripped for this step, because Yosys
 cannot parse them. The run is two-state and every flop starts at a random
 value, as in the RTL tests, so X propagation is checked by ``make gls-reset``
-alone. Neither run is timed, because no delays are annotated.
+alone. No run is timed, because no delays are annotated.
 
 Reset from X
 ~~~~~~~~~~~~
@@ -994,10 +995,20 @@ Results
      - 426,714 standard cells (57,719.6 um2), no macro, 54,986 flops, all
        ``DFFHQx4``. Worst setup slack -207 ps at the slow corner, in
        ``u_link`` bank 1 from ``ob_op_seq`` to ``s3_obs_fits_reg``.
-   * - ``list_walk``, ``one_pc_loop`` on the RTL at ``MPF_SMALL``
+   * - The 13 tests of ``GLS_TESTS`` on the RTL at ``MPF_SMALL``
      - none
      - ``make gls-rtl``
-     - Both pass.
+     - All pass.
+   * - The 13 tests of ``GLS_TESTS`` on the netlist
+     - ``1_2_yosys.v`` of ``make gls-synth``
+     - ``make gls-test``
+     - All pass, in 40 s. The build (Yosys and Verilator) takes about 50
+       minutes and 5.8 GB. Every ``RESULT`` line equals that of the RTL run.
+   * - ``smoke`` on the netlist
+     - ``1_2_yosys.v`` of ``make gls-synth``
+     - ``make gls-test GLS_TESTS=smoke``
+     - Fails with the same errors as on the RTL (filter window, below),
+       which shows that a scoreboard error fails the target.
    * - Reset from X
      - ``1_2_yosys.v`` of ``make gls-synth``
      - ``make gls-reset``

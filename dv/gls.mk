@@ -1,7 +1,9 @@
 GLS_DIR := $(BUILD)/gls
 GLS_SYN_BUILD := $(BUILD)/gls-syn
 GLS_NETLIST ?= $(GLS_SYN_BUILD)/syn/results/asap7/mpf_top/base/1_2_yosys.v
-GLS_TESTS ?= list_walk one_pc_loop
+# tests whose expectations hold at the reduced sizes, because the model keeps the full sizes
+GLS_TESTS ?= one_pc_loop list_walk list_null list_switch same_cycle_raw beta_wrap noncanon_null \
+	dropped_producer first_cycle reset_traffic reset_request apb_regs noise
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_COMB_CELLS := $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)
 GLS_RESET_CYCLES ?= 16
@@ -46,7 +48,7 @@ gls-rtl: $(GLS_DIR)/rtl/Vtb_top
 GLS_UDP_GUARDS = $(sort $(shell grep -ho '_udp_def_[A-Za-z0-9_]*' $(GLS_COMB_CELLS)))
 GLS_FLAT := $(GLS_DIR)/net/mpf_top_flat.v
 
-gls-test: gls-netlist-check
+$(GLS_FLAT): $(GLS_NETLIST) $(GLS_DIR)/net/netlist.txt dv/gls/asap7_dff.v
 	@mkdir -p $(GLS_DIR)/net $(GLS_DIR)/cells
 	for file in $(filter-out %_SEQ_RVT_TT_220101.v,$(GLS_COMB_CELLS)); do \
 		sed -e '/^[[:space:]]*specify[[:space:]]*$$/,/^[[:space:]]*endspecify/d' $$file \
@@ -56,8 +58,17 @@ gls-test: gls-netlist-check
 		$(GLS_DIR)/cells/*.v $(GLS_CELL_DIR)/dff.v dv/gls/asap7_dff.v $(GLS_CELL_DIR)/empty.v; \
 		read_verilog $(GLS_NETLIST); hierarchy -check -top mpf_top; proc; flatten; opt_clean -purge; \
 		write_verilog -noattr $(GLS_FLAT)"
+
+$(GLS_DIR)/net/Vtb_top: $(GLS_FLAT) $(TB_SV) $(TB_SVH) $(TB_C) dv/tb.mk
 	verilator $(GLS_VFLAGS) -Mdir $(GLS_DIR)/net $(GLS_FLAT) $(TB_SV) $(abspath $(TB_C)) \
 		>$(GLS_DIR)/net/build.log 2>&1 || { tail -n 40 $(GLS_DIR)/net/build.log; exit 1; }
+
+# the flattened netlist is rebuilt when another netlist is named
+gls-test: gls-netlist-check
+	@mkdir -p $(GLS_DIR)/net
+	@echo "$(abspath $(GLS_NETLIST))" | cmp -s - $(GLS_DIR)/net/netlist.txt \
+		|| echo "$(abspath $(GLS_NETLIST))" >$(GLS_DIR)/net/netlist.txt
+	@$(MAKE) --no-print-directory $(GLS_DIR)/net/Vtb_top
 	$(call gls_run,$(GLS_DIR)/net,netlist)
 
 # reset from X in Icarus, with the full cell models
