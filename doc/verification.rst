@@ -1002,8 +1002,10 @@ Results
    * - The 13 tests of ``GLS_TESTS`` on the netlist
      - ``1_2_yosys.v`` of ``make gls-synth``
      - ``make gls-test``
-     - All pass, in 40 s. The build (Yosys and Verilator) takes about 50
-       minutes and 5.8 GB. Every ``RESULT`` line equals that of the RTL run.
+     - All pass, in 40 s. The build takes about 50 minutes and 5.8 GB.
+       Its Verilator step was started by hand with the target's command, and
+       the target's Yosys step gives the same expanded netlist byte for byte.
+       Every ``RESULT`` line equals that of the RTL run.
    * - ``smoke`` on the netlist
      - ``1_2_yosys.v`` of ``make gls-synth``
      - ``make gls-test GLS_TESTS=smoke``
