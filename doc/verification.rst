@@ -991,7 +991,7 @@ Results
      - Result
    * - Synthesis at ``MPF_SMALL``
      - ``1_2_yosys.v``, hierarchy kept
-     - ``make gls-synth``
+     - ``make synth`` with ``-DMPF_SMALL``, the command of ``make gls-synth``
      - 426,714 standard cells (57,719.6 um2), no macro, 54,986 flops, all
        ``DFFHQx4``. Worst setup slack -207 ps at the slow corner, in
        ``u_link`` bank 1 from ``ob_op_seq`` to ``s3_obs_fits_reg``.
