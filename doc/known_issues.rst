@@ -115,6 +115,18 @@ Design
        least two hops ahead. Two dropped ops in a row, or one dropped op with
        the chase a single hop ahead, end an on-walk chase with
        ``CHASE_OFFWALK``, and the next op restarts it.
+   * - Observations lost at a context switch without a count
+     - A stale observation that gives way to a new one while its producer op
+       is still queued, and a self-observation of an op that misses its tag,
+       are neither applied nor counted (review cases R4-2 and R4-3,
+       ``design_review.rst``). Neither loses a candidate that was already
+       formed, but the link trains on fewer observations.
+   * - Joined value read can wait on other owners
+     - Words of the read table go to waiting owners first and then by the
+       lowest owner index, so under back-to-back answers for other lines a
+       chase entry that joined an outstanding read can wait until its
+       256-cycle timeout. ``req.rst`` states no bound for this wait. Found by
+       reasoning during the read-table proofs, not probed.
 
 Verification
 ------------
