@@ -243,7 +243,8 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - medium
      - The context generation is 6 bits wide (``MPF_GEN_W``), so it cannot
        wrap while an op drains.
-     - none yet
+     - ``test-top-switch_burst``, which fails with a 4-bit generation (an
+       old op's candidate issues in a context where its page is unmapped)
    * - R4-2
      - A stale observation gives way to new ones while its producer op is
        still queued, and no counter records the loss.

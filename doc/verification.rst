@@ -665,6 +665,12 @@ Tests
      - A pointer link with 24 context switches between two ASIDs of one
        layout, each right behind producer ops. The model has no allowed
        candidate, and the missing candidates equal the counted drops.
+   * - ``switch_burst``
+     - A list walked at two self-link ops per cycle, so that a bank queue is
+       full, and six rounds each closed by 16 context switches in
+       consecutive cycles, through an unmapped ASID to the other mapped one.
+       No request of an op queued before a burst may issue after it, and
+       ``DROP_LINK_QUEUE`` and ``DROP_STALE`` are reached.
    * - ``drop_queue_stride``
      - Eight strided producers over both banks with two consumers each, then
        a burst of producer ops at two per cycle with the accuracy thresholds

@@ -743,6 +743,38 @@ task automatic test_drop_stride_queue();
             counter_value[`MPF_CNT_DROP_STRIDE_QUEUE], 0);
 endtask
 
+// A list walked at two self-link ops per cycle fills a bank queue, and each round ends with 16
+// context switches in consecutive cycles, the count at which a 4-bit generation would wrap. The
+// ops queued before a burst drain after it, and none of their candidates may issue in the
+// context the burst ends in.
+task automatic test_switch_burst();
+  int rounds = 6;
+  int steps = 48;
+  int pos = 0;
+  start(1);
+  configure(CtrlDirectOnly);
+  apb_write_ok(`MPF_REG_THRESH, ThreshNoDisable);
+  list_build(1, rounds * steps + 1, 1'b0);
+  map_region(2, PoolBase, longint'(rounds * steps + 1) * 256 + 4096);
+  foreach (list_node[i]) poke(2, list_node[i], peek(1, list_node[i]));
+  for (int round = 0; round < rounds; round++) begin
+    push_insn(CodeBase + 64'h3fc, op_lui(10, 0));
+    for (int i = 0; i < steps; i++) begin
+      push_insn(CodeBase + 64'h400, op_ld(10, 10, 0), 2'b00, list_node[pos], list_node[pos+1]);
+      pos++;
+    end
+    for (int k = 0; k < 16; k++) begin
+      push_switch(k < 15 ? 3 : 2 - round % 2);
+      push_idle(1);
+    end
+  end
+  check_end(1'b0);
+  expect_ge("context events", ctx_events, rounds * 16);
+  expect_ge("DROP_LINK_QUEUE, a bank queue full before a burst",
+            counter_value[`MPF_CNT_DROP_LINK_QUEUE], 1);
+  expect_ge("DROP_STALE", counter_value[`MPF_CNT_DROP_STALE], 1);
+endtask
+
 string drop_test_names[$] = '{
     "drop_pf_l1",
     "drop_addr",
@@ -761,7 +793,8 @@ string drop_test_names[$] = '{
     "drop_chase_cycle",
     "drop_chase_offwalk",
     "drop_chase_lifetime",
-    "drop_queue_stride"
+    "drop_queue_stride",
+    "switch_burst"
 };
 
 function automatic int drop_test_number(string name);
@@ -874,5 +907,11 @@ end
 initial begin
   wait (selected == 217);
   test_drop_queue_stride();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 218);
+  test_switch_burst();
   finish_test();
 end
