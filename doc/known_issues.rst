@@ -186,12 +186,14 @@ Verification
        checked only by ``make gls-reset``, with idle inputs. Reset in
        mid-traffic runs on the netlist in two-state form only
        (``reset_traffic`` and ``reset_request``).
-   * - Walk reference of ``withdraw`` follows review case R3-6
-     - The reference walk check that sets the expected withdrawals also takes
-       a probe in the sending cycle of a read made at ``hops`` 0 as not
-       compared, as the RTL does. In ``test-top-withdraw`` 5 of the 36
-       stalled segments are explained only that way. ``interface.rst`` does
-       not order the two, and the case stays open as R3-6.
+   * - ``withdraw`` fails against the new walk check
+     - The test's reference walk check, which sets the expected
+       withdrawals, follows the walk rule from before the behind queue and
+       the two-hop release of ``interface.rst``, and it still allows review
+       case R3-6, which the chain tracker now fixes. Every stalled segment
+       then fails as not following the chase rules
+       (``test-top-withdraw``). The reference, not the RTL, is behind the
+       specification.
    * - Completeness with chasing on
      - Hop reads, and run-ahead reads and their consumer prefetches with the
        K limit at 1, are checked as needs against counted endings
