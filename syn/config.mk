@@ -9,7 +9,9 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 # and the models in rtl/asap7 are not, so the macros stay black boxes
 export VERILOG_FILES = $(sort $(wildcard $(MPF_ROOT)/rtl/mpf_*.v))
 export VERILOG_INCLUDE_DIRS = $(MPF_ROOT)/rtl
-export VERILOG_DEFINES = -DMPF_ASAP7
+# SMALL=1 selects the reduced table sizes of rtl/mpf_defs.vh
+SMALL ?= 0
+export VERILOG_DEFINES = -DMPF_ASAP7 $(if $(filter 1,$(SMALL)),-DMPF_SMALL)
 export SDC_FILE = $(MPF_ROOT)/syn/constraints.sdc
 
 # synthesis

@@ -4,7 +4,7 @@ SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD)
 UNIT_TOP = mpf_$(patsubst mpf_%,%,$(UNIT))
 
-.PHONY: synth synth-unit pnr
+.PHONY: synth synth-unit pnr pnr-unit pnr-check
 
 # synthesis, then setup timing of the netlist at the slow corner
 define syn_run
@@ -24,10 +24,24 @@ synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<$(SYN_UNITS)>"; exit 1; }
 	$(call syn_run,$(UNIT_TOP))
 
-# layout, one unit at a time, with the same config and constraints
-PNR_UNITS ?= $(SYN_UNITS)
+# layout
+# make pnr lays out the whole block at the reduced sizes, make pnr-unit one unit at full size
+PNR_SMALL ?= 1
+PNR_WORK = $(SYN_BUILD)/pnr
+PNR_FLOW = $(SYN_FLOW) WORK_HOME=$(PNR_WORK) NUM_CORES=4
 
 pnr:
-	set -e; for unit in $(PNR_UNITS); do \
-	  $(SYN_FLOW) WORK_HOME=$(SYN_BUILD)/pnr DESIGN_NAME=mpf_$$unit finish; \
-	done
+	mkdir -p $(PNR_WORK)
+	$(PNR_FLOW) DESIGN_NAME=mpf_top SMALL=$(PNR_SMALL) finish
+	$(MAKE) --no-print-directory pnr-check
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=<xlat|acc|regs>"; exit 1; }
+	mkdir -p $(PNR_WORK)
+	$(PNR_FLOW) DESIGN_NAME=$(UNIT_TOP) SMALL=0 finish
+	$(MAKE) --no-print-directory pnr-check PNR_TOP=$(UNIT_TOP)
+
+PNR_TOP ?= mpf_top
+
+pnr-check:
+	python3 syn/pnr_check.py $(PNR_WORK) $(PNR_TOP)
