@@ -45,3 +45,6 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# per-corner slacks and unrouted nets for make pnr-check
+export POST_FINAL_REPORT_TCL = $(MPF_ROOT)/syn/pnr_corners.tcl
