@@ -28,7 +28,8 @@ synth-unit:
 # make pnr lays out the whole block at the reduced sizes, make pnr-unit one unit at full size
 PNR_SMALL ?= 1
 PNR_WORK = $(SYN_BUILD)/pnr
-PNR_FLOW = $(SYN_FLOW) WORK_HOME=$(PNR_WORK) NUM_CORES=4
+PNR_CORES ?= 4
+PNR_FLOW = $(SYN_FLOW) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
 
 pnr:
 	mkdir -p $(PNR_WORK)
