@@ -32,10 +32,17 @@ Sign-off
        technology mapping only with the module hierarchy kept
        (``SYNTH_HIERARCHICAL`` in ``syn/config.mk``), and ``mpf_top`` takes
        about 100 minutes to synthesize that way.
-   * - Layout not run
-     - ``make pnr`` is written and has not been run, so no routed, hold or
-       fast-corner figure exists, and the netlist has not been simulated
-       from X.
+   * - Whole-block layout does not finish
+     - At the reduced sizes ``mpf_top`` still synthesizes to 426,714 cells
+       (57,719.6 um2), about 70% of the full block. The link table and the
+       chase payload fall under the 4,096-bit macro limit and are built from
+       flops (11,412 um2), and the dependence table, the observation buffer
+       and the value buffer and read table of ``mpf_req`` keep their sizes.
+       ``make pnr`` was stopped in global placement 1 h 39 min after it
+       started, because detailed route could not finish in the session. The block has no routed, hold or DRC
+       figure (``synthesis.rst``, Layout results).
+   * - Netlist not simulated
+     - No synthesized netlist has been simulated from X.
    * - Mutant ``m39`` survives
      - ``m39`` (``taken`` in ``mpf_link_update`` never set) survives
        ``test-unit-link``. With it, a consumer slot matched by one

@@ -91,7 +91,8 @@ make lint elab test coverage formal mutants
 | `make formal` | SymbiYosys proofs of the queues and the recent-line filter, and their SVA run in Verilator |
 | `make mutants` | Deliberate one-line RTL faults (test bugs applied to copies) run against their tests |
 | `make synth`, `make synth-unit UNIT=<unit>` | Synthesis with the module hierarchy kept and slow-corner timing on ASAP7 (outside CI, about 100 minutes for `mpf_top`) |
-| `make pnr` | The stock OpenROAD flow unit by unit, because the whole block is far above 40,000 cells (outside CI, see `doc/synthesis.rst`) |
+| `make pnr` | The stock OpenROAD flow on the whole block at the reduced sizes of `MPF_SMALL`, because the full block is far above 40,000 cells (outside CI, see `doc/synthesis.rst`) |
+| `make pnr-unit UNIT=<unit>`, `make pnr-check` | Layout of one unit at full size, and the figures and verdict of the last layout |
 
 The kernels are built with `gcc-riscv64-unknown-elf`. Spike is not packaged
 on the build machines, so the nearest served package, qemu-user's
