@@ -41,6 +41,12 @@ Sign-off
        ``make pnr`` was stopped in global placement 1 h 39 min after it
        started, because detailed route could not finish in the session. The block has no routed, hold or DRC
        figure (``synthesis.rst``, Layout results).
+   * - Unit layout not finished
+     - ``make pnr-unit UNIT=xlat`` had passed global route with no overflow,
+       +29.4 ps setup and +22.6 ps hold, but was still in detailed route
+       (3,340 violations in its second iteration) at the last commit. No
+       design has a final layout report, so ``make pnr-check`` has not
+       passed on any.
    * - Netlist not simulated
      - No synthesized netlist has been simulated from X.
    * - Mutant ``m39`` survives

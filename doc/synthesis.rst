@@ -26,11 +26,19 @@ Flow
        without ``mpf_``). The report goes to
        ``build/syn/mpf_<unit>_timing.txt``.
    * - ``make pnr``
-     - Runs the flow through route and its final report for each unit in
-       turn (see `Layout`_). ``PNR_UNITS`` selects a subset.
+     - Lays out ``mpf_top`` at the reduced sizes (`Reduced configuration`_)
+       through route and the flow's final report, then runs
+       ``make pnr-check``. ``PNR_SMALL=0`` selects the full sizes.
+   * - ``make pnr-unit UNIT=<unit>``
+     - Lays out one unit at its full size in the same way, for the units
+       under 40,000 cells (``xlat``, ``acc`` and ``regs``).
+   * - ``make pnr-check``
+     - Reads the reports of the last layout of ``PNR_TOP`` (``mpf_top``
+       unless given) and prints its figures and verdict (`Layout`_).
 
 Synthesis reads every ``rtl/mpf_*.v`` with the slang front end and
-``MPF_ASAP7`` defined. ``SYNTH_ARGS = -noabc`` leaves technology mapping to
+``MPF_ASAP7`` defined, and also ``MPF_SMALL`` when the make variable
+``SMALL`` is 1. ``SYNTH_ARGS = -noabc`` leaves technology mapping to
 the flow's own ABC pass, and ``ADDER_MAP_FILE`` is empty so that ABC maps
 adders instead of the platform's full-adder chains.
 
@@ -310,20 +318,200 @@ The one failing register-to-register path of the unit runs is the second
 link stage (``link.rst``, Synthesis), which two restructurings brought from
 an estimated miss to -81 ps but did not close.
 
+Reduced configuration
+---------------------
+
+At full size the block has 616,123 cells, too many for the stock flow to lay
+out in one session. The define ``MPF_SMALL`` in ``rtl/mpf_defs.vh`` shrinks
+the tables listed below and leaves every other define alone. The ports of
+``mpf_top`` and their delays are therefore those of the full block, and a
+layout at the reduced sizes times the same interface. The link and stride
+tags widen as their indexes narrow, so that index and tag together cover the
+same hash bits at both sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Define
+     - Full
+     - Reduced
+   * - ``MPF_LINK_ENTRIES``
+     - 512
+     - 8
+   * - ``MPF_LINK_BANK_ENTRIES``
+     - 256
+     - 4
+   * - ``MPF_LINK_IDX_W``
+     - 9
+     - 3
+   * - ``MPF_LINK_BANK_IDX_W``
+     - 8
+     - 2
+   * - ``MPF_LINK_TAG_W``
+     - 7
+     - 13
+   * - ``MPF_LINK_QUEUE_DEPTH``
+     - 32
+     - 8
+   * - ``MPF_LINK_QUEUE_PTR_W``
+     - 5
+     - 3
+   * - ``MPF_CSEL_ENTRIES``
+     - 256
+     - 32
+   * - ``MPF_CSEL_IDX_W``
+     - 8
+     - 5
+   * - ``MPF_STRIDE_SETS``
+     - 64
+     - 4
+   * - ``MPF_STRIDE_SET_W``
+     - 6
+     - 2
+   * - ``MPF_STRIDE_TAG_W``
+     - 10
+     - 14
+   * - ``MPF_CHASE_ENTRIES``
+     - 32
+     - 16
+   * - ``MPF_CHASE_IDX_W``
+     - 5
+     - 4
+   * - ``MPF_UTLB_ENTRIES``
+     - 16
+     - 4
+   * - ``MPF_FILTER_ENTRIES``
+     - 64
+     - 16
+   * - ``MPF_FILTER_IDX_W``
+     - 6
+     - 4
+   * - ``MPF_ACC_ENTRIES``
+     - 64
+     - 16
+
 Layout
 ------
 
-``make pnr`` lays out the block unit by unit with the same
-``syn/config.mk`` and ``syn/constraints.sdc``, through route and the flow's
-final report, which times both corners (WC and BC) with extracted
-parasitics. Its results go to ``build/syn/pnr/``. The floorplan uses 40%
-core utilization, a placement density of 0.55 and a 2 um halo around each
-macro.
+``make pnr`` runs the stock flow on the whole ``mpf_top`` at the reduced
+sizes, with ``SMALL=1``, the same ``syn/config.mk`` and
+``syn/constraints.sdc`` as synthesis, and four threads (``NUM_CORES``). It
+goes through floorplan, placement, clock tree synthesis, global and detailed
+route and the flow's final report, and writes under ``build/syn/pnr/``.
+Synthesis keeps the module hierarchy as in ``make synth``, and OpenROAD
+links the netlist flat. The floorplan uses 40% core utilization, a square
+core with a 2 um margin, a placement density of 0.55 and a 2 um halo around
+each macro.
+
+The final report extracts parasitics from the routed layout and times the
+slow (WC) and fast (BC) corners together with the minimum and maximum port
+delays of the SDC. The flow repairs setup and hold after clock tree
+synthesis and again after global route, with its default margins. Its own
+metrics give the worst slack over both corners, so ``syn/pnr_corners.tcl``
+runs at the end of the final report (``POST_FINAL_REPORT_TCL``) and writes
+the worst slack and total negative slack of each corner and check, and the
+number of signal nets with more than one pin and no wire, to
+``6_corners.rpt``.
+
+``make pnr-check`` runs ``syn/pnr_check.py`` on the reports. It reads the
+cell usage and design area of the final report log, the core area and macro
+count of its metrics file, ``6_corners.rpt``, the overflow of the global
+route log, the last violation count of the detailed route log (compared with
+the route metrics file) and the clock of the final SDC. It prints these
+figures and the runtime summed over the stage logs. Standard cells exclude
+fill cells and macros and include tap cells. The verdict is PASS only when
+all of the following hold:
+
+* The clock period is 2500 ps.
+* No signal net is unrouted.
+* The detailed router reports no violation.
+* Setup and hold slack are not negative at WC or at BC.
+
+A missing report, a missing section or a line that does not parse fails the
+check with its name, and so does a macro count that differs between the
+cell usage and the metrics file.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Neither run reached the final report, so ``make pnr-check`` fails on both
+for want of the final SDC, and the figures below are taken from the metrics
+files and logs of the last finished stage, named beside each. Those stages
+time WC and BC together, so their slacks are the worst over both corners,
+with estimated parasitics. Slacks are in picoseconds at 2500 ps. Both runs
+are of the RTL and flow configuration of commit ``30386ed`` (RTL as at
+``b029f6b``) and ran side by side on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Figure
+     - ``mpf_top``, reduced sizes
+     - ``mpf_xlat``, full size
+   * - Make target
+     - ``make pnr``
+     - ``make pnr-unit UNIT=xlat``
+   * - Where the run ended
+     - Stopped in global placement
+     - Still in detailed route when this table was written
+   * - Standard cells
+     - 427,234 (floorplan)
+     - 24,757 (global route)
+   * - Macros
+     - 0
+     - 0
+   * - Core area (um2)
+     - 143,804
+     - 7,334.9
+   * - Utilization
+     - 40.1% (floorplan)
+     - 44.5% (global route)
+   * - Setup, worst and TNS
+     - -99.4 and -359.9 (floorplan, no wires)
+     - +29.4 and 0 (global route)
+   * - Hold, worst and TNS
+     - +27.2 and 0 (floorplan, no wires)
+     - +22.6 and 0 (global route)
+   * - Setup and hold for each corner
+     - not reached
+     - not reached
+   * - Global route overflow
+     - not reached
+     - 0
+   * - Unrouted nets
+     - not reached
+     - not reached
+   * - Router DRC violations
+     - not reached
+     - 3,340 at 70% of the second routing iteration, still falling
+   * - Runtime
+     - 1 h 39 min to the stop
+     - 43 min to the end of global route, then over 58 min of detailed
+       route
+
+In the global route report of ``mpf_xlat`` the worst hold path starts at
+an input port with the 50 ps minimum input delay, so hold is timed with the
+port minimums of the SDC.
+
+Synthesis of the whole block at the reduced sizes took 33 minutes and gave
+426,714 cells and 57,719.6 um2. At these sizes no array exceeds 4,096 bits,
+so no macro is placed, and the link table and chase payload are built from
+flops (11,412 um2). The floorplan took 27 minutes, most of it in the setup
+repair of the unplaced netlist and in the stage reports, and its worst setup
+path ends in the second link stage (``s3_obs_fits_reg``). Global placement
+was stopped after 19 minutes at an overflow of 0.63, because detailed route
+could not have finished in the session and the machine was needed for the
+unit run.
 
 Not run
 -------
 
 * ``make synth`` on the current RTL. The ``mpf_top`` row is of ``7bcdd1b``.
-* ``make pnr`` for any unit or the whole block. No layout, hold slack at the
-  fast corner or routed timing exists.
-* Hold analysis of the synthesized netlists and simulation of a netlist.
+* Every stage of ``mpf_top`` at the reduced sizes after the stopped global
+  placement (`Layout results`_). The whole block has no routed timing, no
+  hold slack at either corner and no DRC count.
+* ``make pnr`` at the full sizes, and ``make pnr-unit`` for any unit other
+  than ``xlat``.
+* Simulation of a synthesized or routed netlist.

@@ -119,6 +119,7 @@ cycle, in the back-to-back replay unless the memory-timing replay is named.
 | Formal proofs | pass | 5 proofs pass (link queue and two xlat queue proofs unbounded, two filter proofs bounded at depths 6 and 140), and their SVA run; no chase or read-table proof yet | `make formal` |
 | Mutants | every drawn fault killed, at most two waived | of 43 rows: 27 killed (m28 now among them), 1 proved equivalent with eqy, 1 waived with its reason, 1 known survivor (m39), 13 removed because their line is gone after the stride and link rewrites or they do not build | `make mutants` |
 | Timing at 400 MHz, slow corner, before placement | no negative slack | register to register: dep +834 ps, stride +748, chase +856, xlat +1,143, req +1,424, acc +1,617, regs +1,793; link -81 ps (known issue); whole design not timed on this RTL | `make synth-unit UNIT=<unit>` (commits in `doc/synthesis.rst`) |
+| Layout at 400 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | not shown: the whole block at the reduced sizes (426,714 cells) was stopped in global placement, and `mpf_xlat` at full size was still in detailed route with +29.4 ps setup and +22.6 ps hold after global route (known issue) | `make pnr`, `make pnr-unit UNIT=xlat` (`doc/synthesis.rst`) |
 
 The memory-timing replay (`doc/verification.rst`) retires each load only
 once its data would have returned from a model L1D (4 cycles), L2 (20 to 40
