@@ -22,20 +22,34 @@ Sign-off
        check has -97 ps at ``b8e4d76`` (-189 ps at ``5b6bbd9`` and -81 ps at
        ``61dec99``), and it is the only failing path (``link.rst``,
        Synthesis). Two restructurings did not close it.
-   * - Whole design not timed on the current RTL
-     - The last finished ``make synth`` is of ``7bcdd1b``, before the unit
-       changes of this release (``synthesis.rst``). It failed by -1,383 ps on
-       paths that the later ``mpf_link`` changes address, which no
-       whole-design run has yet confirmed.
+   * - Whole design misses 400 MHz by 108 ps
+     - ``make synth`` of ``b029f6b`` (743,794 cells, 70 macros,
+       112,155.6 um2) has a worst slack of -108 ps and a TNS of -6,581 ps at
+       the slow corner before placement (``synthesis.rst``). The failing
+       paths are the second link stage (-108 ps into ``s3_obs_fits_reg``)
+       and the path from the direct candidate buffer of link bank 0 into the
+       notice queue of ``mpf_xlat`` (-87 ps). The link and chase changes that
+       landed after ``b029f6b`` were not synthesized as a whole design.
    * - Flattened synthesis does not finish
      - ``mpf_dep``, ``mpf_link``, ``mpf_req`` and ``mpf_top`` finish
        technology mapping only with the module hierarchy kept
        (``SYNTH_HIERARCHICAL`` in ``syn/config.mk``), and ``mpf_top`` takes
        about 100 minutes to synthesize that way.
-   * - Layout not run
-     - ``make pnr`` is written and has not been run, so no routed, hold or
-       fast-corner figure exists, and the netlist has not been simulated
-       from X.
+   * - Whole-block layout does not finish
+     - At the reduced sizes ``mpf_top`` still synthesizes to 426,714 cells
+       (57,719.6 um2), about 70% of the full block. The link table and the
+       chase payload fall under the 4,096-bit macro limit and are built from
+       flops (11,412 um2), and the dependence table, the observation buffer
+       and the value buffer and read table of ``mpf_req`` keep their sizes.
+       ``make pnr`` was stopped in global placement 1 h 39 min after it
+       started, because detailed route could not finish in the session. The block has no routed, hold or DRC
+       figure (``synthesis.rst``, Layout results).
+   * - Unit layout not finished
+     - ``make pnr-unit UNIT=xlat`` had passed global route with no overflow,
+       +29.4 ps setup and +22.6 ps hold, but was still in detailed route
+       (3,340 violations in its second iteration) at the last commit. No
+       design has a final layout report, so ``make pnr-check`` has not
+       passed on any.
    * - Mutant equivalence proofs
      - Only ``m14`` is proved equivalent (eqy on ``mpf_link_update``). The
        waived row ``m24`` rests on the written argument in the table.
