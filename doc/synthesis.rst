@@ -275,18 +275,31 @@ does not depend on the port budgets. Runs marked H used
      - 66
      - 98,031.8
      - ``7bcdd1b``
+   * - ``mpf_top`` (H)
+     - -108
+     - -6,581
+     - -108
+     - 743,794
+     - 70
+     - 112,155.6
+     - ``b029f6b``
 
 The ``mpf_regs`` figures are for 40 counters, before counters 40 to 44 were
-added. The ``mpf_top`` run is of the design before the stride, chase, link,
-dependence and request changes of the unit rows above, and it has 17,887.2
-um2 of macros (60 link tiles and 6 stride tiles of that version). Its
-failing paths are all in ``mpf_link`` and across to ``mpf_regs``: the
-observation purge count (-1,092 ps into ``u_cnt_purge``), the second link
-stage (-496 ps into ``s3_obs_ok_reg``), and the link's counter increments
-added into the ``mpf_regs`` counters in the same cycle (-1,383 ps). The
-link's event counts are registered before they leave the unit at
-``837e6a9``, and the purge count is made from the applied observations at
-``df68091``, which the ``mpf_link`` row above includes.
+added. The first ``mpf_top`` row is of the design before the stride, chase,
+link, dependence and request changes of the unit rows above. Its failing
+paths were all in ``mpf_link`` and across to ``mpf_regs``: the observation
+purge count (-1,092 ps), the second link stage (-496 ps), and the link's
+counter increments added into the ``mpf_regs`` counters in the same cycle
+(-1,383 ps).
+
+The second ``mpf_top`` row is of ``b029f6b``, which has those changes but
+not the link drain across a context switch and the chase walk check that
+came after it. It has 17,335.4 um2 of macros, took 2 hours 1 minute on a
+loaded machine, and fails on two paths only. The second link stage misses
+by 108 ps (from the op's observation selection through the subtraction into
+``s3_obs_fits_reg``), as in the unit run. The direct candidate buffer of
+link bank 0 (``va_reg``) reaches the notice queue of ``mpf_xlat``
+(``data_reg``) 87 ps late. That path has not been analysed.
 
 Named paths
 ~~~~~~~~~~~
@@ -300,19 +313,19 @@ Named paths
    * - Path
      - Start and end
      - Unit run
-     - ``mpf_top`` run (``7bcdd1b``)
+     - ``mpf_top`` run (``b029f6b``)
    * - Link compare-and-update loop
      - From the bank's write-back register (``wb_entry_reg``) through the
        forward multiplexer, slot match, slot choice, beta compare and ``Q``
        update, back into ``wb_entry_reg``
      - +1,166 (``61dec99``)
-     - +980
+     - +1,137
    * - Dep lane bypass
      - From the dependence table (``dt_chain0_reg``, ``dt_chain1_reg``) and
        the lane fields of the input register, through the producer search
        across lanes and the selection network, into the table
      - +834 (``837e6a9``)
-     - +780
+     - +827
 
 The one failing register-to-register path of the unit runs is the second
 link stage (``link.rst``, Synthesis), which two restructurings brought from
