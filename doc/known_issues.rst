@@ -124,6 +124,13 @@ Design
        back-to-back replay this happens every few ops of a list walk, and
        each restarted chase sends about one read
        (``test-top-kernel_list`` reports ``CHASE_OFFWALK``).
+   * - Short list value reads fell with the new walk check
+     - In the back-to-back replay of ``test-top-trace_cyclic_lists`` the
+       node lines of the 64-node list value-read while walked fell from 60
+       of 63 to 18 of 63 with the walk check that holds up to two ops behind
+       a new chase, while the 1,500-node list rose from 92 to 338 of 866 and
+       the memory-timing replay reads 62 of 63. The cause has not been
+       traced.
    * - Dropped producer ops
      - The walk check follows one dropped producer op while the chase is at
        least two hops ahead. Two dropped ops in a row, or one dropped op with

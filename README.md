@@ -10,6 +10,12 @@ producers ahead, chases self-links through lists, and sends prefetches and
 value reads to the L2 through its own micro-TLB and recent-line filter. The
 RTL is Verilog-2005 on one clock, aimed at 400 MHz on ASAP7.
 
+This is version 1.0. Every feature below is built and tested at the top
+level, and no data corruption or hang is known. It misses three sign-off
+items, each recorded in `doc/known_issues.rst` with its best figure: 400 MHz
+by 108 ps before placement, a finished layout, and zero training drops on
+one kernel whose consumers outnumber the observation buffer.
+
 ```
  retire (4 lanes, valid-only)
    |
@@ -88,11 +94,12 @@ make lint elab test coverage formal mutants
 | `make test` | Unit tests, top-level tests and the memory-timing replay of every trace (`make timing-summary`), closing with `N passed, N failed` |
 | `make traces` | Builds the kernels and synthetic retire traces into `build/traces/` |
 | `make coverage` | Line, branch and cover-point coverage of the top-level tests |
-| `make formal` | SymbiYosys proofs of the queues and the recent-line filter, and their SVA run in Verilator |
+| `make formal` | SymbiYosys proofs of the queues, the recent-line filter, the read table and the chain tracker, and their SVA run in Verilator |
 | `make mutants` | Deliberate one-line RTL faults (test bugs applied to copies) run against their tests |
-| `make synth`, `make synth-unit UNIT=<unit>` | Synthesis with the module hierarchy kept and slow-corner timing on ASAP7 (outside CI, about 100 minutes for `mpf_top`) |
-| `make pnr` | The stock OpenROAD flow on the whole block at the reduced sizes of `MPF_SMALL`, because the full block is far above 40,000 cells (outside CI, see `doc/synthesis.rst`) |
+| `make synth`, `make synth-unit UNIT=<unit>` | Synthesis with the module hierarchy kept and slow-corner timing on ASAP7 (outside CI, about two hours for `mpf_top`) |
+| `make pnr` | The stock OpenROAD flow on the whole block at the reduced sizes of `MPF_SMALL` (`doc/synthesis.rst`, Reduced configuration), because the full block is far above 40,000 cells (outside CI) |
 | `make pnr-unit UNIT=<unit>`, `make pnr-check` | Layout of one unit at full size, and the figures and verdict of the last layout |
+| `make gls-synth`, `make gls-test`, `make gls-reset` | Reduced-size netlist, top-level tests on it in Verilator, and reset from X in Icarus (outside CI, `doc/verification.rst`) |
 
 The kernels are built with `gcc-riscv64-unknown-elf`. Spike is not packaged
 on the build machines, so the nearest served package, qemu-user's
@@ -108,18 +115,20 @@ cycle, in the back-to-back replay unless the memory-timing replay is named.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Retire stalls | zero, ever | zero: the retire tap has no ready signal | structural |
-| Training drops at two loads per cycle | zero on the team's kernels | 0 on each of spmv, spmv8, colscan, list, tree, hash, isort, stride; 30,220 observation-buffer expiries on spmv8_rows (known issue) | `make test-top-kernel_<name>` |
+| Training drops at two loads per cycle | zero on the team's kernels | 0 on each of spmv, spmv8, colscan, list, tree, hash, isort, stride; 30,220 observation-buffer expiries on spmv8_rows, where the model and the RTL now agree (known issue) | `make test-top-kernel_<name>` |
 | Direct-path latency on a micro-TLB hit | 6 cycles or fewer | 6 cycles | `make test-top-latency` |
 | Coverage of the unlimited model's link set | at least 85% | spmv 100.0%, spmv8 99.9%, colscan 100.0%, list 100.0%, tree 93.1%, hash 100.0%, isort 100.0% (stride has no links); spmv8_rows 55.7% (known issue) | `make test-top-kernel_<name>` |
 | Stride prefetches for every strided load PC | every PC | spmv8 20 of 20, colscan 12 of 12, spmv8_rows 21 of 21 | `make test-top-kernel_<name>` |
 | Noise after 10,000 loads of random values | under 1 prefetch per 1,000 loads | 0 per 1,000 loads, with values drawn as mapped pointers, small indices and addresses near other loads | `make test-top-noise` |
-| Requests on the `rand_values` trace (real links, not a noise figure) | none | 99.2 requests and 10.8 prefetches per 1,000 loads, 22.2% of prefetches useful | `make test-top-trace_rand_values` |
-| RTL line and branch coverage | 90% | 99.1% | `make coverage` |
-| Cover points of the test plan | every point hit | 25 of 25 hit | `make coverage` |
-| Formal proofs | pass | 5 proofs pass (link queue and two xlat queue proofs unbounded, two filter proofs bounded at depths 6 and 140), and their SVA run; no chase or read-table proof yet | `make formal` |
-| Mutants | every drawn fault killed, at most two waived | of 43 rows: 27 killed (m28 now among them), 1 proved equivalent with eqy, 1 waived with its reason, 1 known survivor (m39), 13 removed because their line is gone after the stride and link rewrites or they do not build | `make mutants` |
-| Timing at 400 MHz, slow corner, before placement | no negative slack | register to register: dep +834 ps, stride +748, chase +856, xlat +1,143, req +1,424, acc +1,617, regs +1,793; link -81 ps (known issue); whole design not timed on this RTL | `make synth-unit UNIT=<unit>` (commits in `doc/synthesis.rst`) |
-| Layout at 400 MHz, WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | not shown: the whole block at the reduced sizes (426,714 cells) was stopped in global placement, and `mpf_xlat` at full size was still in detailed route with +29.4 ps setup and +22.6 ps hold after global route (known issue) | `make pnr`, `make pnr-unit UNIT=xlat` (`doc/synthesis.rst`) |
+| Requests on the `rand_values` trace (real links, not a noise figure) | none | 99.3 requests and 10.8 prefetches per 1,000 loads, 21.9% of prefetches useful | `make test-top-trace_rand_values` |
+| Nothing issued for an old context | never | no request of a queued op after 16 context switches in consecutive cycles | `make test-top-switch_burst` |
+| RTL line and branch coverage | 90% | COVLINE | `make coverage` |
+| Cover points of the test plan | every point hit | COVPOINTS | `make coverage` |
+| Formal proofs | pass, bounded depth stated | 10 proofs pass: link queue, both xlat queues, read-table safety, chase lifetime steps and chase engine bounds unbounded; filter at depths 6 and 140, read-table progress and chase entry ownership at depth 8; and their SVA run in Verilator | `make formal` |
+| Mutants | every drawn fault killed, at most two waived | MUTANTS | `make mutants` |
+| Timing at 400 MHz, slow corner, before placement, full size | no negative slack | worst -108 ps, TNS -6,581 ps, 743,794 cells, 70 macros, 112,155.6 um2 at `b029f6b`; failing paths in the second link stage and from the link's direct buffer into the xlat notice queue (known issues) | `make synth` |
+| Layout at 2.5 ns, WC and BC | routed, no DRC, no negative slack | LAYOUT | `make pnr`, `make pnr-unit UNIT=xlat` |
+| Netlist simulation | one top-level test, known control outputs after reset from X | 13 top-level tests pass on the reduced-size netlist in Verilator; all six control outputs known and at their reset levels in Icarus | `make gls-test`, `make gls-reset` |
 
 The memory-timing replay (`doc/verification.rst`) retires each load only
 once its data would have returned from a model L1D (4 cycles), L2 (20 to 40
@@ -128,30 +137,32 @@ value-read is an L2 hit. It gives the share of demand L1 misses whose line
 was requested by the block first, the share of prefetches later hit by a
 demand load, and the requests per 1,000 loads. The requirements set no
 target for these. Before is the chain tracker of `7bcdd1b`, after is this
-release.
+release (`01e29e9`, the last full `make test`).
 
 | Trace | Covered L1 misses before, after | Useful prefetches after | Requests per 1,000 loads before, after | Make target |
 |---|---|---|---|---|
 | spmv | 74.2%, 74.1% | 92.9% | 334.2, 334.1 | `make test-timing-spmv` |
 | spmv8 | not run, 85.0% | 98.6% | not run, 329.4 | `make test-timing-spmv8` |
 | colscan | not run, 77.0% | 81.2% | not run, 166.4 | `make test-timing-colscan` |
-| list | 61.3%, 66.0% | 100.0% | 187.6, 211.1 | `make test-timing-list` |
-| tree | 10.6%, 6.9% | 100.0% | 49.9, 58.1 | `make test-timing-tree` |
-| hash | 44.4%, 47.7% | 91.7% | 178.9, 195.8 | `make test-timing-hash` |
+| spmv8_rows | not run, 88.3% | 99.4% | not run, 265.4 | `make test-timing-spmv8_rows` |
+| list | 61.3%, 72.6% | 100.0% | 187.6, 224.1 | `make test-timing-list` |
+| tree | 10.6%, 8.7% | 100.0% | 49.9, 77.2 | `make test-timing-tree` |
+| hash | 44.4%, 53.6% | 91.5% | 178.9, 232.3 | `make test-timing-hash` |
 | isort | 4.7%, 4.7% | 89.6% | 312.8, 313.3 | `make test-timing-isort` |
 | stride | 36.6%, 36.6% | 67.8% | 236.8, 236.8 | `make test-timing-stride` |
-| cyclic_lists | 0.0%, 66.4% | no prefetches | 0.0, 79.1 | `make test-timing-cyclic_lists` |
-| null_lists | 33.5%, 32.6% | 88.0% | 179.9, 180.2 | `make test-timing-null_lists` |
+| cyclic_lists | 0.0%, 67.8% | no prefetches | 0.0, 79.8 | `make test-timing-cyclic_lists` |
+| null_lists | 33.5%, 40.9% | 81.1% | 179.9, 242.2 | `make test-timing-null_lists` |
 | rand_values | 11.4%, 11.3% | 84.2% | 182.0, 181.5 | `make test-timing-rand_values` |
 | index_wrap | 42.2%, 41.6% | 98.0% | 378.2, 377.0 | `make test-timing-index_wrap` |
-| noncanonical | 1.9%, 2.6% | no prefetches | 26.8, 26.1 | `make test-timing-noncanonical` |
-| supervisor | 56.6%, 58.9% | no prefetches | 287.4, 311.5 | `make test-timing-supervisor` |
+| noncanonical | 1.9%, 3.1% | no prefetches | 26.8, 37.4 | `make test-timing-noncanonical` |
+| supervisor | 56.6%, 62.7% | no prefetches | 287.4, 326.5 | `make test-timing-supervisor` |
 
 On the cyclic-lists trace the block went from one value read in 25,000 loads
-to value reads of 60 of the 63 node lines of the 64-node list and 92 of the
+to value reads of 18 of the 63 node lines of the 64-node list and 338 of the
 866 of the 1,500-node list in the back-to-back replay
-(`make test-top-trace_cyclic_lists`), and 62 of 63 and 847 of 866 in the
-memory-timing replay. Tree walks stay poorly covered (known issue).
+(`make test-top-trace_cyclic_lists`). The walk check of the previous
+landing read 60 of 63 and 92 of 866. Why the 64-node list fell has not been
+traced (known issue). Tree walks stay poorly covered (known issue).
 
 Known issues, missed targets and features not yet built are in
 `doc/known_issues.rst`.
