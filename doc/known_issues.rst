@@ -186,12 +186,13 @@ Verification
        checked only by ``make gls-reset``, with idle inputs. Reset in
        mid-traffic runs on the netlist in two-state form only
        (``reset_traffic`` and ``reset_request``).
-   * - Walk reference of ``withdraw`` follows review case R3-6
-     - The reference walk check that sets the expected withdrawals also takes
-       a probe in the sending cycle of a read made at ``hops`` 0 as not
-       compared, as the RTL does. In ``test-top-withdraw`` 5 of the 36
-       stalled segments are explained only that way. ``interface.rst`` does
-       not order the two, and the case stays open as R3-6.
+   * - Walk reference of ``withdraw`` at a chase's first read
+     - The reference walk check counts a chase's first read before a probe
+       that may share its cycle, so an op at ``hops`` 0 in that cycle ends
+       the chase even while an earlier op is held. ``chase.rst`` holds such
+       an op instead, and a segment that only that order explains would fail
+       ``test-top-withdraw``. This was found by reading the two documents,
+       and no run has shown it.
    * - Completeness with chasing on
      - Hop reads, and run-ahead reads and their consumer prefetches with the
        K limit at 1, are checked as needs against counted endings

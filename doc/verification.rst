@@ -756,23 +756,25 @@ stalled op finds the hop chase on its walk, which depends on L2 and walk
 timing. A reference walk check replays the chase of each segment from the
 producer ops (the model's hop needs), the value reads seen at ``m_l2_req``
 and the L2 answers, with the rules of ``interface.rst``. A chase reads the
-node after its last one, ``hops`` counts its reads less the later ops, and an
-op with ``hops`` of 1 or more that loaded another node than the chase's
-``hops``-th most recent read ends it and starts a new one. The send cycle of
+node after its last one, and ``hops`` counts its reads less the later ops. An
+op with ``hops`` of 1 or more must have loaded the node of the chase's oldest
+unmatched read, or with ``hops`` of 2 or more the node of the read after it,
+which releases two hops. Up to two ops at ``hops`` 0 before the chase's first
+read are held, and each read must then be of the oldest held op's node. Any
+other op ends the chase and starts a new one. A read of another node than
+the held op's ends the chase, and the producer's next op starts a new one.
+The send cycle of
 a read is not seen. It comes after the answer to the chase's previous read,
 or after the probe of the op that started the chase, and at least two cycles
 before the read reaches ``m_l2_req``. A probe is taken to act
 three to six cycles after its op retires. Reads are replayed in the order
 they were sent, which differs from the order at the port when a read waits
 for a walk. Where a read and a probe may come in either order, both are
-followed. The stalled op leaves one read when it finds the chase on its walk
+followed, except that a read that can have been sent in the probe's cycle is
+taken first. The stalled op leaves one read when it finds the chase on its walk
 and two when it ends the chase after the chase sent a read the L2 has not
 taken. A segment whose reads no order explains fails the test, and the
 ``RESULT`` line gives the stalled ops with one possible outcome and with two.
-A probe in the sending cycle of a read made at ``hops`` 0 is not compared in
-the RTL (review case R3-6, ``known_issues.rst``), and the reference follows
-that order too, so the ``RESULT`` line also counts the segments that only it
-explains.
 
 Kernel and synthetic tests map every page a load touches (and the three
 pages after it) and fill the memory image with the values the trace read, so

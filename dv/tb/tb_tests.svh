@@ -930,8 +930,10 @@ typedef struct {
   int start;
   int reads;
   int hops;
+  int behind;
+  int behind_first;
+  int behind_second;
   bit held_done;
-  bit skipped;
   int outcome_low;
   int outcome_high;
 } walk_state_t;
@@ -943,11 +945,9 @@ int walk_read_node[$];
 longint walk_read_late[$];
 longint walk_answer[int];
 bit walk_outcome[int];
-bit walk_plain[int];
 bit walk_visited[string];
 int withdraw_sure = 0;
 int withdraw_unsure = 0;
-int withdraw_skipped = 0;
 
 // earliest cycle in which the current chase can send the read of its next node
 function automatic longint walk_send_early(walk_state_t state);
@@ -981,15 +981,17 @@ endfunction
 // reach m_l2_req, because a read that misses in the micro-TLB waits for its walk.
 function automatic void walk_explore(longint unsigned done, int op, walk_state_t state);
   string key = $sformatf(
-      "%0h %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+      "%0h %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
       done,
       op,
       state.live,
       state.start,
       state.reads,
       state.hops,
+      state.behind,
+      state.behind_first,
+      state.behind_second,
       state.held_done,
-      state.skipped,
       state.outcome_low,
       state.outcome_high
   );
@@ -1003,58 +1005,56 @@ function automatic void walk_explore(longint unsigned done, int op, walk_state_t
   for (int i = 0; i < reads; i++) begin
     if (done[i]) continue;
     if (read < 0 && state.live && walk_read_node[i] == state.start + state.reads + 1) read = i;
-    if (op < ops && walk_read_late[i] < walk_probe_early[op]) probe_ok = 1'b0;
+    if (op < ops && walk_read_late[i] <= walk_probe_early[op]) probe_ok = 1'b0;
   end
   if (done == (longint'(1) << reads) - 1 && op == ops) begin
-    for (int count = state.outcome_low; count <= state.outcome_high; count++) begin
-      walk_outcome[count] = 1'b1;
-      if (!state.skipped) walk_plain[count] = 1'b1;
-    end
+    for (int count = state.outcome_low; count <= state.outcome_high; count++)
+    walk_outcome[count] = 1'b1;
     return;
   end
 
-  // read first, unless it surely left after the next probe
+  // read first, also when it left in the cycle of the next probe
   if (read >= 0 && (op == ops || early <= walk_probe_late[op])) begin
     walk_state_t next = state;
     next.reads++;
-    next.hops++;
+    if (state.behind == 0) next.hops++;
+    else if (walk_read_node[read] == state.behind_first) begin
+      next.behind--;
+      next.behind_first = state.behind_second;
+    end else begin
+      next.live   = 1'b0;
+      next.behind = 0;
+    end
     if (read == reads - 1 && held_line >= 0) next.held_done = 1'b1;
     walk_explore(done | (longint'(1) << read), op, next);
   end
 
-  // A probe in the sending cycle of a read made at hops 0 is not compared and releases the
-  // hop of that read (known issue, review case R3-6). This is followed as a third order.
-  if (read >= 0 && op < ops && state.hops == 0 && early <= walk_probe_late[op] &&
-      walk_read_late[read] >= walk_probe_early[op]) begin
-    walk_state_t next = state;
-    next.reads++;
-    next.skipped = 1'b1;
-    if (read == reads - 1 && held_line >= 0) next.held_done = 1'b1;
-    if (op == ops - 1) begin
-      next.outcome_low  = 1;
-      next.outcome_high = 1;
-    end
-    walk_explore(done | (longint'(1) << read), op + 1, next);
-  end
-
-  // probe first, unless a read not yet taken surely left before it
+  // probe first, unless a read not yet taken left in its cycle or before
   if (probe_ok) begin
     walk_state_t next = state;
     int node = walk_op_node[op];
     bit ended = 1'b0;
     if (!state.live) begin
-      next.live  = 1'b1;
-      next.start = node;
-      next.reads = 0;
-      next.hops  = 0;
-    end else if (state.hops >= 1 && state.start + state.reads - state.hops + 1 != node) begin
+      next.live   = 1'b1;
+      next.start  = node;
+      next.reads  = 0;
+      next.hops   = 0;
+      next.behind = 0;
+    end else if (state.hops >= 1 && state.start + state.reads - state.hops + 1 == node) begin
+      next.hops--;
+    end else if (state.hops >= 2 && state.start + state.reads - state.hops + 2 == node) begin
+      next.hops -= 2;
+    end else if (state.hops == 0 && state.reads == 0 && state.behind < 2) begin
+      if (state.behind == 0) next.behind_first = node;
+      else next.behind_second = node;
+      next.behind++;
+    end else begin
       ended          = 1'b1;
       next.start     = node;
       next.reads     = 0;
       next.hops      = 0;
+      next.behind    = 0;
       next.held_done = 1'b0;
-    end else if (state.hops >= 1) begin
-      next.hops--;
     end
     if (op == ops - 1) begin
       next.outcome_low  = 1;
@@ -1082,7 +1082,6 @@ function automatic void withdraw_expected(int asid, int first, output int low, o
   walk_read_late.delete();
   walk_answer.delete();
   walk_outcome.delete();
-  walk_plain.delete();
   walk_visited.delete();
   for (int k = 0; k < SegmentNodes; k++) node_of[pa_line_of(asid, list_node[first+k])] = k;
 
@@ -1111,7 +1110,6 @@ function automatic void withdraw_expected(int asid, int first, output int low, o
   end
 
   if (walk_read_node.size() < 64) walk_explore(0, 0, state);
-  if (walk_outcome.size() > 0 && walk_plain.size() == 0) withdraw_skipped++;
   low  = -1;
   high = -1;
   foreach (walk_outcome[count]) begin
@@ -1257,9 +1255,8 @@ task automatic test_withdraw();
   expect_ge("value reads after the last flush", issued[`MPF_REQ_VREAD] - reads, 1);
   expect_eq("DROP_ORT_FULL", counter_value[`MPF_CNT_DROP_ORT_FULL], 0);
   expect_ge("withdrawals seen at m_l2_req", withdrawals, 2 * rounds + 1);
-  $display(
-      "RESULT withdraw: stalled ops with one outcome %0d, two possible outcomes %0d, %0d segments explained only by the unchecked probe of review case R3-6",
-      withdraw_sure, withdraw_unsure, withdraw_skipped);
+  $display("RESULT withdraw: stalled ops with one outcome %0d, two possible outcomes %0d",
+           withdraw_sure, withdraw_unsure);
 endtask
 
 // reset with a request waiting
