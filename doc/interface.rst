@@ -559,12 +559,12 @@ ends (``CHASE_OFFWALK``) and stops holding the producer from the next cycle,
 so the op's own hop allocation or grant, which follows its probe by one
 cycle, starts a new chase from the op's value.
 
-An op with ``hops`` at 0 has caught up with the chase. Until the chase sends
-its first read, up to two such ops are held, oldest first, and each read the
-chase sends must match the oldest of them, or the chase ends
-(``CHASE_OFFWALK``). An op at ``hops`` 0 after the first read, or a third one
-before it, ends the chase in the same way, because a chase that its producer
-has passed cannot catch up. The op's grant then starts a new chase from the
+An op with ``hops`` at 0 has caught up with the chase. Up to and including
+the cycle in which the chase sends its first read, up to two such ops are
+held, oldest first, and each read the chase sends must match the oldest of
+them, or the chase ends (``CHASE_OFFWALK``). An op at ``hops`` 0 in a later
+cycle, or a third one before it, ends the chase in the same way, because a
+chase that its producer has passed cannot catch up. The op's grant then starts a new chase from the
 op's position.
 
 A hop chase ends, with its last word's candidates still sent, in these cases:

@@ -207,14 +207,14 @@ Verification
        checked only by ``make gls-reset``, with idle inputs. Reset in
        mid-traffic runs on the netlist in two-state form only
        (``reset_traffic`` and ``reset_request``).
-   * - ``withdraw`` fails against the new walk check
-     - The test's reference walk check, which sets the expected
-       withdrawals, follows the walk rule from before the behind queue and
-       the two-hop release of ``interface.rst``, and it still allows review
-       case R3-6, which the chain tracker now fixes. Every stalled segment
-       then fails as not following the chase rules
-       (``test-top-withdraw``). The reference, not the RTL, is behind the
-       specification.
+   * - Walk reference of ``withdraw`` at a chase's first read
+     - The reference walk check counts a chase's first read before a probe
+       that may share its cycle, so an op at ``hops`` 0 in that cycle ends
+       the chase even while an earlier op is held. ``chase.rst`` holds such
+       an op instead, and a segment that only that order explains would fail
+       ``test-top-withdraw``. ``interface.rst`` states the rule of
+       ``chase.rst``. This was found by reading the documents, and no run has
+       shown it.
    * - Completeness with chasing on
      - Hop reads, and run-ahead reads and their consumer prefetches with the
        K limit at 1, are checked as needs against counted endings
