@@ -34,7 +34,7 @@ Sign-off
      - ``mpf_dep``, ``mpf_link``, ``mpf_req`` and ``mpf_top`` finish
        technology mapping only with the module hierarchy kept
        (``SYNTH_HIERARCHICAL`` in ``syn/config.mk``), and ``mpf_top`` takes
-       about 100 minutes to synthesize that way.
+       about two hours to synthesize that way.
    * - Whole-block layout does not finish
      - At the reduced sizes ``mpf_top`` still synthesizes to 426,714 cells
        (57,719.6 um2), about 70% of the full block. The link table and the
@@ -42,14 +42,15 @@ Sign-off
        flops (11,412 um2), and the dependence table, the observation buffer
        and the value buffer and read table of ``mpf_req`` keep their sizes.
        ``make pnr`` was stopped in global placement 1 h 39 min after it
-       started, because detailed route could not finish in the session. The block has no routed, hold or DRC
-       figure (``synthesis.rst``, Layout results).
+       started, because detailed route could not finish in the session. The
+       block has no routed, hold or DRC figure (``synthesis.rst``, Layout
+       results).
    * - Unit layout not finished
      - ``make pnr-unit UNIT=xlat`` had passed global route with no overflow,
-       +29.4 ps setup and +22.6 ps hold, but was still in detailed route
-       (3,340 violations in its second iteration) at the last commit. No
-       design has a final layout report, so ``make pnr-check`` has not
-       passed on any.
+       +29.4 ps setup and +22.6 ps hold, then stopped in detailed route
+       with 901 violations, unchanged from its second iteration through
+       its third. No design has a final layout report, so ``make pnr-check``
+       has not passed on any.
    * - Mutant equivalence proofs
      - Only ``m14`` is proved equivalent (eqy on ``mpf_link_update``). The
        waived row ``m24`` rests on the written argument in the table.

@@ -468,7 +468,7 @@ are of the RTL and flow configuration of commit ``30386ed`` (RTL as at
      - ``make pnr-unit UNIT=xlat``
    * - Where the run ended
      - Stopped in global placement
-     - Still in detailed route when this table was written
+     - Stopped in detailed route, in its third iteration
    * - Standard cells
      - 427,234 (floorplan)
      - 24,757 (global route)
@@ -498,11 +498,11 @@ are of the RTL and flow configuration of commit ``30386ed`` (RTL as at
      - not reached
    * - Router DRC violations
      - not reached
-     - 3,340 at 70% of the second routing iteration, still falling
+     - 901 after the second iteration, unchanged through the third
    * - Runtime
      - 1 h 39 min to the stop
-     - 43 min to the end of global route, then over 58 min of detailed
-       route
+     - 43 min to the end of global route, then about 1 h 35 min of
+       detailed route on a loaded machine
 
 In the global route report of ``mpf_xlat`` the worst hold path starts at
 an input port with the 50 ps minimum input delay, so hold is timed with the
@@ -521,10 +521,13 @@ unit run.
 Not run
 -------
 
-* ``make synth`` on the current RTL. The ``mpf_top`` row is of ``7bcdd1b``.
+* ``make synth`` on the RTL after ``b029f6b``, which adds the link drain
+  across a context switch and the chase walk check.
 * Every stage of ``mpf_top`` at the reduced sizes after the stopped global
   placement (`Layout results`_). The whole block has no routed timing, no
   hold slack at either corner and no DRC count.
 * ``make pnr`` at the full sizes, and ``make pnr-unit`` for any unit other
   than ``xlat``.
-* Simulation of a synthesized or routed netlist.
+* Simulation of a routed netlist. The synthesized netlist at the reduced
+  sizes is simulated by ``make gls-test`` and ``make gls-reset``
+  (``verification.rst``).
