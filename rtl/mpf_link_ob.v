@@ -300,7 +300,6 @@ module mpf_link_ob #(
   reg [N-1:0] older_next [0:N-1];
   reg [N-1:0] old_next;
   reg [N-1:0] stale_next;
-  reg [N-1:0] retarget;
 
   always @(*) begin : p_insert
     integer i;
@@ -311,7 +310,6 @@ module mpf_link_ob #(
     valid_next = kept;
     old_next = old_reg;
     stale_next = stale_reg;
-    retarget = {N{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
       older_next[i] = older_reg[i];
     end
@@ -331,7 +329,6 @@ module mpf_link_ob #(
           valid_next[i] = 1'b1;
           old_next[i]   = 1'b0;
           stale_next[i] = 1'b0;
-          retarget[i]   = 1'b1;
           older_next[i] = {N{1'b0}};
           for (j = 0; j < N; j = j + 1) begin
             if (j != i) begin
@@ -351,7 +348,7 @@ module mpf_link_ob #(
       old_reg   <= {N{1'b0}};
       stale_reg <= {N{1'b0}};
     end else if (ctx_switch) begin
-      valid_reg <= valid_next & ~(stale_reg & ~retarget);
+      valid_reg <= valid_next & ~stale_next;
       old_reg   <= old_next;
       stale_reg <= {N{1'b1}};
     end else begin
