@@ -389,10 +389,15 @@ cycles after the record, for every record.
 A stride-confident record whose entry has the run-ahead flag clear is
 *eligible*, and its target is ``T = a + D * stride``, computed at full width
 from the 64-bit ``a`` with ``D`` from ``LIMITS.D`` clamped by the accuracy
-monitor. An eligible record produces one prefetch to the L2 at ``T`` unless
-the previous record of the same entry was also eligible with the same ``D``
-and ``T[63:6]`` equals ``(a + (D - 1) * stride)[63:6]``, the line that the
-previous record targeted. Its ``pf_id`` is ``{1'b0, 3'b000, set, way}``. A
+monitor. A stride shorter than a line (``-64 < stride < 64``) counts its
+distance in lines instead: ``T = a + 64 * D`` for a positive stride and
+``T = a - 64 * D`` for a negative one, so the target lies ``D`` lines ahead
+in the stride's direction. In both cases the previous record of the entry,
+whose address was ``a - stride``, targeted ``P = T - stride``. An eligible
+record produces one prefetch to the L2 at ``T`` unless the previous record of
+the same entry was also eligible with the same ``D`` and ``T[63:6]`` equals
+``P[63:6]``. A short stride therefore produces one candidate for each new
+line that its addresses enter. Its ``pf_id`` is ``{1'b0, 3'b000, set, way}``. A
 ``T`` that does not fit 64-bit signed is still produced and is dropped at
 the canonical check. Each record writes its own eligible bit and ``D`` into
 the entry, so a record that was not eligible (not confident, or run ahead)
@@ -421,9 +426,21 @@ holds a consumer hash and, for each ``alpha`` of 1, 2, 4 and 8, a 48-bit
 A record performs an *op* on its producer entry when the entry is valid or
 observations for its hash are pending. Observations wait in a 16-entry buffer
 until their producer's next op, in program order. A newer observation of the
-same producer instance and consumer replaces the older. When the buffer is
-full the oldest observation expires (``DROP_OB_EXPIRE``). Each bank has a
-32-entry op queue (``DROP_LINK_QUEUE`` when full).
+same producer instance and consumer replaces the older. The buffer holds at
+most four observations of one producer instance (the same producer hash and
+stamp), because an op applies at most four, the newest first. A fifth
+observation of an instance takes the place of the oldest of its four, which
+is counted as ``OB_SUPERSEDED``. Two observations of one instance in one
+retire group are taken in lane order. When the buffer is full the oldest
+observation expires (``DROP_OB_EXPIRE``). Each bank has a 32-entry op queue
+(``DROP_LINK_QUEUE`` when full).
+
+Observations are also lost around a context switch. A stale observation (one
+written before the switch) that gives way to a new one, or that a later
+switch frees, while the op that would apply or purge it is still queued,
+counts as ``DROP_OB_EXPIRE``. A self-observation carried by an op whose tag
+misses, so that the op allocates or skips the entry, counts as
+``DROP_OB_PURGE``.
 
 Expiry follows the cycles of the link pipeline, not a strict record order.
 Let cycle 0 be the cycle in which a retire group is valid on ``s_ret``. Its
@@ -848,9 +865,10 @@ counter indices and offsets are in ``registers.rst``.
      - Link op queue full.
    * - ``DROP_FLIP``
      - Chain-select flip queue of a link bank full.
-   * - ``DROP_STRIDE_QUEUE``
-     - Never incremented. Every record trains its stride entry, so no
-       stride training record is dropped. The index is kept.
+   * - ``OB_SUPERSEDED``
+     - Observation given up for a newer one of the same producer instance
+       beyond the four an op can apply (`Link table`_). Not a drop of
+       training, because the op would not have applied it.
    * - ``DROP_CHASE_FULL``
      - Chase allocation with no free entry.
    * - ``DROP_QUEUE_VREAD``, ``_CHASE``, ``_DIRECT``, ``_STRIDE``

@@ -320,10 +320,11 @@ a feedback event in cycle ``t`` is seen from cycle ``t + 3``. Reset and
      - Each link op lost to a full bank queue.
    * - 4
      - ``0x110``
-     - ``DROP_STRIDE_QUEUE``
-     - mpf_stride
-     - Never incremented, because every record trains its stride entry. The
-       index is kept.
+     - ``OB_SUPERSEDED``
+     - mpf_link
+     - Each observation given up because a newer one of the same producer
+       instance took its place beyond the four that an op can apply. This
+       is not a training drop.
    * - 5
      - ``0x114``
      - ``DROP_CHASE_FULL``

@@ -489,7 +489,6 @@ module mpf_stride (
   assign m_verdict_conf   = verdict_conf_reg;
   assign m_verdict_stride = verdict_stride_reg;
 
-  // no record is ever dropped, so DROP_STRIDE_QUEUE stays at zero
   reg [`MPF_NUM_CNT*CNT_W-1:0] cnt_inc;
 
   always @* begin

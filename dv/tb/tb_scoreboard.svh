@@ -205,7 +205,7 @@ string counter_name[`MPF_NUM_CNT] = '{
     "DROP_OB_EXPIRE",
     "DROP_OB_PURGE",
     "DROP_LINK_QUEUE",
-    "DROP_STRIDE_QUEUE",
+    "OB_SUPERSEDED",
     "DROP_CHASE_FULL",
     "DROP_QUEUE_VREAD",
     "DROP_QUEUE_CHASE",
@@ -310,7 +310,7 @@ function automatic void check_drop_accounting(bit exact_training);
   longint link_lost = counter_value[`MPF_CNT_DROP_LINK_QUEUE];
   longint stride_lost = mpf_model_stat(
       StatExpected + 3
-  ) > 0 ? counter_value[`MPF_CNT_DROP_STRIDE_QUEUE] : 0;
+  ) > 0 ? counter_value[`MPF_CNT_OB_SUPERSEDED] : 0;
   longint op_min = mpf_model_stat(StatOpCandMin);
   longint op_max = mpf_model_stat(StatOpCandMax);
   longint timing_drops;
@@ -324,7 +324,7 @@ function automatic void check_drop_accounting(bit exact_training);
       `MPF_CNT_DROP_TLB_STALE,
       `MPF_CNT_DROP_WITHDRAW,
       `MPF_CNT_DROP_LINK_QUEUE,
-      `MPF_CNT_DROP_STRIDE_QUEUE
+      `MPF_CNT_OB_SUPERSEDED
   };
   int fate_counter[7] = '{
       -1,
@@ -407,7 +407,7 @@ task automatic check_end(bit exact_training = 1'b1);
   expect_ge("DROP_RSP_UNMATCHED", counter_value[`MPF_CNT_DROP_RSP_UNMATCHED], l2_bogus_sent);
   expect_ge("DROP_TLB_UNMATCHED", counter_value[`MPF_CNT_DROP_TLB_UNMATCHED], tlb_bogus_sent);
 
-  lost_ops = counter_value[`MPF_CNT_DROP_LINK_QUEUE] + counter_value[`MPF_CNT_DROP_STRIDE_QUEUE] +
+  lost_ops = counter_value[`MPF_CNT_DROP_LINK_QUEUE] + counter_value[`MPF_CNT_OB_SUPERSEDED] +
         counter_value[`MPF_CNT_DROP_OB_EXPIRE] + mpf_model_counter(`MPF_CNT_DROP_OB_EXPIRE);
   if (exact_training && lost_ops == 0) begin
     expect_eq("OBS_RECOGNIZED", counter_value[`MPF_CNT_OBS_RECOGNIZED], mpf_model_counter(

@@ -328,7 +328,7 @@ task automatic test_one_pc_loop();
     push_insn(CodeBase + 8, op_bne(10, 11));
   end
   check_end();
-  expect_eq("DROP_STRIDE_QUEUE", counter_value[`MPF_CNT_DROP_STRIDE_QUEUE], 0);
+  expect_eq("OB_SUPERSEDED", counter_value[`MPF_CNT_OB_SUPERSEDED], 0);
   expect_eq("DROP_LINK_QUEUE", counter_value[`MPF_CNT_DROP_LINK_QUEUE], 0);
   expect_ge("stride prefetches", issued[`MPF_REQ_PF_L2], count / 8 - 8);
   $display("MEASURE one_pc_loop: %0d loads in %0d groups", user_loads_driven, groups_driven);
@@ -359,7 +359,7 @@ task automatic test_one_bank_loop();
   end
   check_end();
   expect_eq("DROP_LINK_QUEUE", counter_value[`MPF_CNT_DROP_LINK_QUEUE], 0);
-  expect_eq("DROP_STRIDE_QUEUE", counter_value[`MPF_CNT_DROP_STRIDE_QUEUE], 0);
+  expect_eq("OB_SUPERSEDED", counter_value[`MPF_CNT_OB_SUPERSEDED], 0);
   $display("MEASURE one_bank_loop: %0d loads in %0d groups", user_loads_driven, groups_driven);
 endtask
 
@@ -1384,7 +1384,7 @@ task automatic test_kernel(string kernel);
   l_set = mpf_model_stat(StatLSet);
   coverage = l_set == 0 ? 0.0 : 100.0 * real'(counter_value[`MPF_CNT_OBS_RECOGNIZED]) / real'(l_set);
   training_drops = counter_value[`MPF_CNT_DROP_RECORD] + counter_value[`MPF_CNT_DROP_LINK_QUEUE] +
-        counter_value[`MPF_CNT_DROP_STRIDE_QUEUE] + counter_value[`MPF_CNT_DROP_OB_EXPIRE];
+        counter_value[`MPF_CNT_OB_SUPERSEDED] + counter_value[`MPF_CNT_DROP_OB_EXPIRE];
   $display(
       "MEASURE kernel %s: %0d instructions, %0d loads, retire stalls 0, training drops %0d, coverage %0d / %0d = %0.1f%%",
       kernel, insns_driven, user_loads_driven, training_drops,

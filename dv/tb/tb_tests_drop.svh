@@ -731,16 +731,16 @@ task automatic test_drop_stride_queue();
               rnd64());
   wait_retired();
   tick(40);
-  counter_now(`MPF_CNT_DROP_STRIDE_QUEUE, dropped);
-  expect_eq("DROP_STRIDE_QUEUE after four cycles of two misses", dropped, 0);
+  counter_now(`MPF_CNT_OB_SUPERSEDED, dropped);
+  expect_eq("OB_SUPERSEDED after four cycles of two misses", dropped, 0);
   tick(100);
   start();
   for (int i = 0; i < 10; i++)
     push_insn(CodeBase + 64'h100 + 4 * longint'(i), op_ld(5, 12, 0), 2'b00,
               IndexBase + 64'h1000 + 64 * longint'(i), rnd64());
   check_end();
-  expect_eq("DROP_STRIDE_QUEUE after five cycles of two misses",
-            counter_value[`MPF_CNT_DROP_STRIDE_QUEUE], 0);
+  expect_eq("OB_SUPERSEDED after five cycles of two misses",
+            counter_value[`MPF_CNT_OB_SUPERSEDED], 0);
 endtask
 
 // A list walked at two self-link ops per cycle fills a bank queue, and each round ends with 16

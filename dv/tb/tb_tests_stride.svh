@@ -186,7 +186,7 @@ task automatic stride_check(string name, int d);
   for (int k = 0; k < 43; k++) hand += stride_hand_count(stride_loads[k], d);
   hand += stride_hand_count(stride_twice, d);
   check_end();
-  expect_eq("DROP_STRIDE_QUEUE", counter_value[`MPF_CNT_DROP_STRIDE_QUEUE], 0);
+  expect_eq("OB_SUPERSEDED", counter_value[`MPF_CNT_OB_SUPERSEDED], 0);
   expect_eq("model stride candidates against the hand count", mpf_model_stat(StatExpected + 3),
             hand);
   expect_eq("stride prefetches issued or dropped", issued[`MPF_REQ_PF_L2] + candidate_drops(),
@@ -232,7 +232,7 @@ task automatic test_stride_switch();
   push_switch(2);
   stride_push(StrideRounds / 2, StrideRounds / 2);
   check_end();
-  expect_eq("DROP_STRIDE_QUEUE", counter_value[`MPF_CNT_DROP_STRIDE_QUEUE], 0);
+  expect_eq("OB_SUPERSEDED", counter_value[`MPF_CNT_OB_SUPERSEDED], 0);
   $display("MEASURE stride_switch: %0d stride prefetches expected, %0d issued, %0d dropped",
            mpf_model_stat(StatExpected + 3), issued[`MPF_REQ_PF_L2], candidate_drops());
   check_stride_pcs("stride_switch", 44);

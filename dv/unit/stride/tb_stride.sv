@@ -298,7 +298,7 @@ module tb_stride;
         if (k != `MPF_CNT_DROP_QUEUE_STRIDE && m_cnt_inc[k*W+:W] != 0)
           fail($sformatf("count on counter %0d", k));
       end
-      record_drops += m_cnt_inc[`MPF_CNT_DROP_STRIDE_QUEUE*W+:W];
+      record_drops += m_cnt_inc[`MPF_CNT_OB_SUPERSEDED*W+:W];
       cand_drops += m_cnt_inc[`MPF_CNT_DROP_QUEUE_STRIDE*W+:W];
 
       if (reset_in(when, when + 1)) begin
