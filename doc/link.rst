@@ -37,6 +37,9 @@ a 16-entry observation buffer (OB) until that op.
      - Carries event counts above 7 per cycle over to later cycles
    * - ``mpf_link_add``
      - Parallel-prefix adder used for every sum of 64 bits or more
+   * - ``mpf_link_sumeq``
+     - Test of ``a + b == k`` without the sum, for the range and marker test
+       and the beta compare
 
 Entry format
 ------------
@@ -273,13 +276,16 @@ the head, which is then its cycle 1.
        observation fields registered.
    * - 2
      - Producer test and queue push. Table data, forwarding, tag check, OB
-       selection, stamp pairing, OB removal and purge count, 16
-       ``beta_i`` subtractions at 68 bits, K step, hop chase lookup.
+       selection, stamp pairing, OB removal and purge count, K step, hop
+       chase lookup. The four selected observations (consumer hash and
+       address) and the last value are registered.
    * - 3
-     - Stride verdict of a bypassed op arrives. Slot match, slot choice,
-       compare and ``Q`` update, write-back to the RAM. Best ``alpha`` on the
-       old ``Q`` and four ``alpha * V + beta`` sums. ``K * stride`` by shift
-       and add. Notice, probe and flips registered.
+     - Stride verdict of a bypassed op arrives. 16 ``beta_i`` subtractions at
+       68 bits, beside them the range and marker test without the sums.
+       Slot match, slot choice, sum-addressed compare and ``Q`` update,
+       write-back to the RAM. Best ``alpha`` on the old ``Q`` and four
+       ``alpha * V + beta`` sums. ``K * stride`` by shift and add. Notice,
+       probe and flips registered.
    * - 4
      - Line merge. The first direct candidate leaves on ``m_cand`` when the
        bank's candidate buffer is empty. Probe, notice and flip outputs are
@@ -316,11 +322,12 @@ this order:
 #. the write-back register of the op that left cycle 3 one cycle ago,
 #. the RAM and the valid flops.
 
-The subtraction in cycle 2 uses the forwarded last value, which is the
-previous record's value, so it stays outside the compare-and-update loop. The
-loop itself runs from the write-back register through the 2:1 forward
-multiplexer, slot match, slot choice, beta compare and ``Q`` update, back into
-the write-back register. An op that is killed never writes and is never
+The subtraction in cycle 3 uses the forwarded last value, which is the
+previous record's value and is registered in cycle 2, so it stays outside the
+compare-and-update loop. The loop itself runs from the write-back register
+through the 2:1 forward multiplexer, slot match, slot choice, the
+sum-addressed beta compare and ``Q`` update, back into the write-back
+register. An op that is killed never writes and is never
 forwarded. An op of an old generation writes and forwards like any other.
 
 OB candidate selection runs in cycle 2 on the registered OB state, and the
@@ -438,13 +445,48 @@ sums and the run-ahead address) use ``mpf_link_add``, one adder with the
 carry in placed on an extra low bit, which the flow maps as a parallel-prefix
 adder.
 
-The second stage runs from the OB and the bank registers to the ``beta_i``
-registers. Each OB entry's rank among the candidates of the op is a popcount
-of the younger candidates, and each of the four selected observations is an
-AND-OR over the one-hot ranks. The same-group entry, which depends on the
-record registers and the context generation, shifts the ranks by one through
-a late select after the count. Purges are counted from the applied
-observations and registered before the event counts.
+The second stage runs from the OB and the bank registers to the registers
+of the selected observations. Each OB entry's rank among the candidates of the
+op is a popcount of the younger candidates, and each of the four selected
+observations is an AND-OR over the one-hot ranks. The same-group entry, which
+depends on the record registers and the context generation, shifts the ranks
+by one through a late select after the count. Purges are counted from the
+applied observations and registered before the event counts. The stage
+registers the selected consumer hashes and addresses, the applied flags and
+the last value, not ``beta_i``.
+
+The subtraction moved out of the second stage, which it shared with the OB
+selection, into the third. The selection did not move into the first stage
+instead, beside the table read, although the op's hash is known there. An op
+frees the OB entries it applies or purges at the end of its second stage, by
+their index in the OB, and only on a tag hit, which the table read gives in
+that stage. A selection made a cycle earlier would name entries by indices
+that the buffer's writes of that cycle may already have given to other
+observations: the observations of the previous retire group are written then,
+and each may replace an entry, take a freed one or expire the oldest, and the
+bank does not see where they go. A bypassed op also needs exactly those
+observations (a consumer in the previous group of its producer's previous
+instance, the common case of a loop), and would have to free them by an index
+it never learns. Moving the selection would have needed the OB to report its
+write places, which the buffer's interface does not offer, or would have
+changed which observations an op applies, purges and expires. With the
+subtraction in the third stage the OB is read as before and every op sees the
+same observations.
+
+The third stage therefore does not wait for ``beta_i`` on any path that
+decides the update. The compare of a slot's beta with its observation is
+sum-addressed: ``a - alpha * V == beta`` at 68 bits is tested as ``a + ~(alpha
+* V) + ~beta + 2 == 0``, one carry-save step and a carry-free equality
+(``mpf_link_sumeq``: if ``x + y == k``, the carry into each bit is ``x ^ y ^
+k`` there, and it must equal the carry the bit below makes), and the marker
+beta never matches. The range test, which decides between a decrement and the
+unusable marker, takes the carry into bit 47 from a 47-bit sum and tests the
+21 high bits carry-free for that carry being 0 or 1, and the marker test is a
+carry-free equality at full width. Only the betas written on a mismatch and
+into a new slot wait for the 16 full subtractions, on their way into the
+write-back register and the RAM. The bound checker asserts on every op that
+the fast range test and the sum-addressed compare equal the same tests made
+on the full sums.
 
 The third stage holds the compare-and-update loop. The best and lowest
 ``Q`` are found in parallel rather than by running maxima, and because a
@@ -547,7 +589,9 @@ event counts with a reference model written from this document
 checker ``rtl/sva/mpf_link_checker.sv`` is bound in and asserts queue bounds,
 one op per bank and cycle, forwarding source, the marker rule, generation of
 outgoing candidates, the OB age order, that stale OB entries
-are older than all others, and that a push is lost only to a full queue.
+are older than all others, that a push is lost only to a full queue, and
+that the third stage's range and marker test and sum-addressed compare equal
+the same tests on the full ``beta_i`` sums.
 Every case also requires the ``DROP_FLIP`` total to
 equal the reference flips that did not leave the bank.
 

@@ -196,8 +196,8 @@ module mpf_link_bank #(
   reg [4:0] s3_purge_reg;
   reg [S-1:0] s3_obs_valid_reg;
   reg [S*HW-1:0] s3_obs_hash_reg;
-  reg [S*A*BW-1:0] s3_obs_beta_reg;
-  reg [S*A-1:0] s3_obs_fits_reg;
+  reg [S*VW-1:0] s3_obs_va_reg;
+  reg [XW-1:0] s3_last_reg;
 
   // write-back register, the op that left the third stage last cycle
   reg wb_valid_reg;
@@ -305,53 +305,6 @@ module mpf_link_bank #(
 
   assign ob_remove = (s2_op && s2_hit) ? ob_cand : {(N + 1) {1'b0}};
 
-  // beta_i for each observation and alpha, at full width
-  reg  [S*A*SUM_W-1:0] sub_a;
-  reg  [S*A*SUM_W-1:0] sub_b;
-  wire [S*A*SUM_W-1:0] diff;
-  reg  [   S*A*BW-1:0] beta_i;
-  reg  [      S*A-1:0] beta_fits;
-  reg  [    SUM_W-1:0] high;
-
-  always @(*) begin : p_sub_a
-    integer c;
-    integer a;
-
-    for (c = 0; c < S; c = c + 1) begin
-      for (a = 0; a < A; a = a + 1) begin
-        sub_a[(c*A+a)*SUM_W+:SUM_W] = {{(SUM_W - VW) {obs_va[c*VW+VW-1]}}, obs_va[c*VW+:VW]};
-        sub_b[(c*A+a)*SUM_W+:SUM_W] = ~({{(SUM_W - XW) {s2_last_value[XW-1]}}, s2_last_value} << a);
-      end
-    end
-  end
-
-  genvar gi;
-  generate
-    for (gi = 0; gi < S * A; gi = gi + 1) begin : g_sub
-      mpf_link_add #(
-          .WIDTH(SUM_W)
-      ) u_sub (
-          .a  (sub_a[gi*SUM_W+:SUM_W]),
-          .b  (sub_b[gi*SUM_W+:SUM_W]),
-          .cin(1'b1),
-          .sum(diff[gi*SUM_W+:SUM_W])
-      );
-    end
-  endgenerate
-
-  // range check of beta_i; the marker test waits for the third stage
-  always @(*) begin : p_high
-    integer i;
-
-    high = {SUM_W{1'b0}};
-    for (i = 0; i < S * A; i = i + 1) begin
-      high = diff[i*SUM_W+:SUM_W];
-      beta_i[i*BW+:BW] = high[BW-1:0];
-      beta_fits[i] = (high[SUM_W-1:BW-1] == {(SUM_W - BW + 1) {1'b0}}) ||
-          (high[SUM_W-1:BW-1] == {(SUM_W - BW + 1) {1'b1}});
-    end
-  end
-
   // run-ahead distance
   wire s2_pending = pending_reg[s2_index];
   wire [KW-1:0] k_inc = s2_k_in + {{(KW - 1) {1'b0}}, 1'b1};
@@ -431,22 +384,148 @@ module mpf_link_bank #(
     s3_hop_active_reg     <= hop_active;
     s3_obs_valid_reg      <= obs_apply;
     s3_obs_hash_reg       <= obs_hash;
-    s3_obs_beta_reg       <= beta_i;
-    s3_obs_fits_reg       <= beta_fits;
+    s3_obs_va_reg         <= obs_va;
+    s3_last_reg           <= s2_last_value;
   end
 
   // third stage: compare and update
 
-  // a beta_i of -2^47 is kept out because that value marks an unusable beta;
-  // the test runs here, from registers, because after the sum it missed the cycle
+  // beta_i for each observation and alpha, at full width. The second stage
+  // only selects the observations and registers them with the last value; the
+  // sum runs here, where only the written beta waits for it. The compare does
+  // not use it (mpf_link_update compares the slot's beta sum-addressed) and the
+  // range and marker test below runs beside it.
+  reg  [S*A*SUM_W-1:0] sub_a;
+  reg  [S*A*SUM_W-1:0] sub_b;
+  wire [S*A*SUM_W-1:0] diff;
+  reg  [   S*A*BW-1:0] beta_i;
+
+  always @(*) begin : p_sub_a
+    integer c;
+    integer a;
+
+    for (c = 0; c < S; c = c + 1) begin
+      for (a = 0; a < A; a = a + 1) begin
+        sub_a[(c*A+a)*SUM_W+:SUM_W] = {
+          {(SUM_W - VW) {s3_obs_va_reg[c*VW+VW-1]}}, s3_obs_va_reg[c*VW+:VW]
+        };
+        sub_b[(c*A+a)*SUM_W+:SUM_W] = ~({{(SUM_W - XW) {s3_last_reg[XW-1]}}, s3_last_reg} << a);
+      end
+    end
+  end
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < S * A; gi = gi + 1) begin : g_sub
+      mpf_link_add #(
+          .WIDTH(SUM_W)
+      ) u_sub (
+          .a  (sub_a[gi*SUM_W+:SUM_W]),
+          .b  (sub_b[gi*SUM_W+:SUM_W]),
+          .cin(1'b1),
+          .sum(diff[gi*SUM_W+:SUM_W])
+      );
+    end
+  endgenerate
+
+  always @(*) begin : p_beta_i
+    integer i;
+
+    for (i = 0; i < S * A; i = i + 1) begin
+      beta_i[i*BW+:BW] = diff[i*SUM_W+:BW];
+    end
+  end
+
+  // the range and marker test of beta_i = a + b + 1 (a the address, b the
+  // inverted alpha * V) without the full sum: the carry into bit 47 comes from
+  // a 47-bit sum, the high bits are tested carry-free for both carries, and the
+  // marker -2^47 is a carry-free equality at full width
+  localparam integer LO_W = BW - 1;
+  localparam integer HI_W = SUM_W - LO_W;
+  localparam [SUM_W-1:0] MARKER_M1 = {{(SUM_W - BW) {1'b1}}, UNUSABLE} - {{(SUM_W - 1) {1'b0}}, 1'b1};
+  wire [S*A*(LO_W+1)-1:0] low_sum;
   reg [S*A-1:0] s3_obs_ok;
+
+  generate
+    for (gi = 0; gi < S * A; gi = gi + 1) begin : g_low
+      mpf_link_add #(
+          .WIDTH(LO_W + 1)
+      ) u_low (
+          .a  ({1'b0, sub_a[gi*SUM_W+:LO_W]}),
+          .b  ({1'b0, sub_b[gi*SUM_W+:LO_W]}),
+          .cin(1'b1),
+          .sum(low_sum[gi*(LO_W+1)+:LO_W+1])
+      );
+    end
+  endgenerate
+
+  wire [S*A-1:0] hi_zero;
+  wire [S*A-1:0] hi_ones;
+  wire [S*A-1:0] hi_m2;
+  wire [S*A-1:0] is_marker;
+
+  generate
+    for (gi = 0; gi < S * A; gi = gi + 1) begin : g_range
+      mpf_link_sumeq #(
+          .WIDTH(HI_W)
+      ) u_zero (
+          .a (sub_a[gi*SUM_W+LO_W+:HI_W]),
+          .b (sub_b[gi*SUM_W+LO_W+:HI_W]),
+          .k ({HI_W{1'b0}}),
+          .eq(hi_zero[gi])
+      );
+      mpf_link_sumeq #(
+          .WIDTH(HI_W)
+      ) u_ones (
+          .a (sub_a[gi*SUM_W+LO_W+:HI_W]),
+          .b (sub_b[gi*SUM_W+LO_W+:HI_W]),
+          .k ({HI_W{1'b1}}),
+          .eq(hi_ones[gi])
+      );
+      mpf_link_sumeq #(
+          .WIDTH(HI_W)
+      ) u_m2 (
+          .a (sub_a[gi*SUM_W+LO_W+:HI_W]),
+          .b (sub_b[gi*SUM_W+LO_W+:HI_W]),
+          .k ({{(HI_W - 1) {1'b1}}, 1'b0}),
+          .eq(hi_m2[gi])
+      );
+      mpf_link_sumeq #(
+          .WIDTH(SUM_W)
+      ) u_marker (
+          .a (sub_a[gi*SUM_W+:SUM_W]),
+          .b (sub_b[gi*SUM_W+:SUM_W]),
+          .k (MARKER_M1),
+          .eq(is_marker[gi])
+      );
+    end
+  endgenerate
+
+  // the high bits of the sum are all equal when they are 0 or -1 after the
+  // carry from the low bits
   always @(*) begin : p_obs_ok
     integer i;
 
     for (i = 0; i < S * A; i = i + 1) begin
-      s3_obs_ok[i] = s3_obs_fits_reg[i] && s3_obs_beta_reg[i*BW+:BW] != UNUSABLE;
+      s3_obs_ok[i] = (low_sum[i*(LO_W+1)+LO_W] ? (hi_ones[i] || hi_m2[i]) : (hi_zero[i] || hi_ones[i])) &&
+          !is_marker[i];
     end
   end
+
+  // the same test from the sum, read only by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  reg [S*A-1:0] obs_ok_ref;
+  // verilator lint_on UNUSEDSIGNAL
+  always @(*) begin : p_obs_ok_ref
+    integer i;
+
+    for (i = 0; i < S * A; i = i + 1) begin
+      obs_ok_ref[i] = ((diff[i*SUM_W+BW-1+:SUM_W-BW+1] == {(SUM_W - BW + 1) {1'b0}}) ||
+          (diff[i*SUM_W+BW-1+:SUM_W-BW+1] == {(SUM_W - BW + 1) {1'b1}})) &&
+          diff[i*SUM_W+:BW] != UNUSABLE;
+    end
+  end
+
   wire [S*SLOT_W-1:0] slots_next;
   wire confident;
   wire [S-1:0] pred;
@@ -469,7 +548,9 @@ module mpf_link_bank #(
       .value        (s3_value_reg),
       .obs_valid    (s3_obs_valid_reg),
       .obs_cons_hash(s3_obs_hash_reg),
-      .obs_beta     (s3_obs_beta_reg),
+      .obs_va       (s3_obs_va_reg),
+      .last_value   (s3_last_reg),
+      .obs_beta     (beta_i),
       .obs_ok       (s3_obs_ok),
       .slots_next   (slots_next),
       .confident    (confident),

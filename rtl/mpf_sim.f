@@ -14,6 +14,7 @@ rtl/mpf_stride.v
 rtl/mpf_link_queue.v
 rtl/mpf_link_ob.v
 rtl/mpf_link_add.v
+rtl/mpf_link_sumeq.v
 rtl/mpf_link_update.v
 rtl/mpf_link_count.v
 rtl/mpf_link_direct.v

@@ -34,6 +34,9 @@ module mpf_link_checker #(
     input wire [1:0] queue_accept_0,
     input wire [1:0] queue_accept_1,
 
+    input wire [1:0] fast_ok_equal,
+    input wire [1:0] fast_compare_equal,
+
     input wire [`MPF_OB_ENTRIES-1:0] ob_valid,
     input wire [`MPF_OB_ENTRIES-1:0] ob_stale,
     input wire [`MPF_OB_ENTRIES*`MPF_OB_ENTRIES-1:0] ob_older
@@ -154,6 +157,17 @@ module mpf_link_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) m_cand_valid[1] |->
                    m_cand_gen[`MPF_GEN_W+:`MPF_GEN_W] == ctx_gen);
 
+  // the range and marker test and the sum-addressed compare of the third
+  // stage equal the same tests made on the full beta_i sums
+  a_fast_ok_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_op[0] |-> fast_ok_equal[0]);
+  a_fast_ok_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_op[1] |-> fast_ok_equal[1]);
+  a_fast_compare_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_op[0] |-> fast_compare_equal[0]);
+  a_fast_compare_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_op[1] |-> fast_compare_equal[1]);
+
   // observation buffer order
   a_ob_order :
   assert property (@(posedge clk) disable iff (!rst_n) age_ok(ob_valid, ob_older));
@@ -192,6 +206,13 @@ bind mpf_link mpf_link_checker u_link_checker (
     .m_cand_gen(m_cand_gen),
     .queue_accept_0(q_push_accept[0]),
     .queue_accept_1(q_push_accept[1]),
+    .fast_ok_equal({
+      g_bank[1].u_bank.s3_obs_ok == g_bank[1].u_bank.obs_ok_ref,
+      g_bank[0].u_bank.s3_obs_ok == g_bank[0].u_bank.obs_ok_ref
+    }),
+    .fast_compare_equal({
+      g_bank[1].u_bank.u_update.fast_equal_ok, g_bank[0].u_bank.u_update.fast_equal_ok
+    }),
     .ob_valid(u_ob.valid_reg),
     .ob_stale(u_ob.stale_reg),
     .ob_older(u_ob.older_flat)

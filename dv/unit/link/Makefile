@@ -4,7 +4,7 @@ NPROC ?= $(shell nproc)
 RTL   := $(ROOT)/rtl
 SRCS  := $(RTL)/mpf_link.v $(RTL)/mpf_link_bank.v $(RTL)/mpf_link_ob.v \
          $(RTL)/mpf_link_queue.v $(RTL)/mpf_link_update.v $(RTL)/mpf_link_direct.v \
-         $(RTL)/mpf_link_count.v $(RTL)/mpf_link_add.v $(RTL)/mpf_ram_1r1w.v $(RTL)/sva/mpf_link_checker.sv
+         $(RTL)/mpf_link_count.v $(RTL)/mpf_link_add.v $(RTL)/mpf_link_sumeq.v $(RTL)/mpf_ram_1r1w.v $(RTL)/sva/mpf_link_checker.sv
 
 .PHONY: test build clean
 
