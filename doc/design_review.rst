@@ -256,8 +256,12 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - A self-observation of an op that misses its tag is neither applied
        nor counted.
      - low
-     - Open. It should count as ``DROP_OB_PURGE`` (``known_issues.rst``).
-     - none yet
+     - Fixed. An op whose tag misses, whether it allocates the entry or only
+       clears its hysteresis bit, counts its self-observation as
+       ``DROP_OB_PURGE`` in the second stage (``link.rst``, Op rules). The
+       reference model of the top-level tests counts it once the verifier's
+       model change lands.
+     - ``test-unit-link`` (``self_miss``)
    * - R4-4
      - An op two switches old was said to apply nothing, but it still
        applies its own self-observation.

@@ -196,8 +196,11 @@ On a tag mismatch (or an invalid entry) with at least one candidate
 observation, a valid entry with the hysteresis bit set only clears the bit.
 Otherwise the entry is allocated (``LINKS_ALLOCATED``): tag, value and stamp
 of the record, ``K = 1``, hysteresis 0, all slots invalid, and the pending-K
-and proven flags of the index cleared. An allocation applies and purges
-nothing. Without a candidate observation a mismatching op changes nothing.
+and proven flags of the index cleared. An allocation applies nothing and
+leaves the OB as it is. A self-observation carried by a mismatching op, which
+allocates the entry or only clears the hysteresis bit, is lost with the op and
+counted as ``DROP_OB_PURGE``. Without a candidate observation a mismatching op
+changes nothing.
 
 Predictions
 ~~~~~~~~~~~
@@ -414,7 +417,8 @@ Event counts
      - Observation expired from a full OB (up to 2 per cycle)
    * - ``DROP_OB_PURGE``
      - Visible observation or self-observation of a hit producer that was
-       not applied, and applied observation left without a slot
+       not applied, self-observation of an op whose tag misses, and applied
+       observation left without a slot
    * - ``DROP_LINK_QUEUE``
      - Producer op dropped at a full bank queue
    * - ``OBS_RECOGNIZED``
@@ -630,6 +634,12 @@ with ``N passed, N failed``.
        ops drop within 4 of a queue count
    * - hysteresis
      - First conflict clears the bit, the second allocates
+   * - self_miss
+     - Self-observations of ops whose tag misses: the first op of a self-link
+       producer allocates, and another producer on a confident entry's index
+       first clears its hysteresis bit, then allocates. Each of the three
+       self-observations counts as ``DROP_OB_PURGE`` (four purges in all) and
+       three entries are allocated
    * - flip
      - First flip after three mismatches, with the consumer's index
    * - flip_overflow
@@ -664,4 +674,4 @@ with ``N passed, N failed``.
 
 The reference does not model cycles, so apart from ``ob_expire`` the cases
 keep the OB below 16 live observations and, except where stated, the bank
-queues short. All 16 cases pass on this version, with the checker bound.
+queues short. All 17 cases pass on this version, with the checker bound.

@@ -300,7 +300,10 @@ module mpf_link_bank #(
       cand_count = cand_count - {4'd0, obs_apply[c] && obs_from_ob[c]};
     end
     cand_count  = cand_count + {4'd0, s2_self_valid && !obs_apply[0]};
-    purge_count = (s2_op && s2_hit) ? cand_count : 5'd0;
+
+    // an op that misses its tag leaves the OB as it is, but loses its own
+    // observation, which travels with it
+    purge_count = !s2_op ? 5'd0 : s2_hit ? cand_count : {4'd0, s2_self_valid};
   end
 
   assign ob_remove = (s2_op && s2_hit) ? ob_cand : {(N + 1) {1'b0}};

@@ -327,6 +327,8 @@ class Model {
       e.stamp = r.stamp;
       e.hyst = confident;
     } else if (!cands.empty()) {
+      // a self-observation travels with the op, so a miss loses it (R4-3)
+      if (self) cnt.purge++;
       if (e.valid && e.hyst) {
         e.hyst = false;
       } else {

@@ -777,6 +777,64 @@ static int test_hysteresis(Bench &bench) {
   return c.fails;
 }
 
+// self-observations of ops whose tag misses: an allocation and a protected
+// entry each count the self-observation as purged (R4-3)
+static int test_self_miss(Bench &bench) {
+  Check c{"self-observation of a missing op"};
+  Config cfg = base_config();
+  bench.reset(cfg);
+  Model m;
+  m.cfg = cfg;
+  Program p;
+  const uint16_t p2 = P ^ 0x2a00;  // same index as P, other tag
+  uint16_t s;
+  // P trained by consumer C; P's second op allocates, its third purges the
+  // observation of the first instance
+  for (int i = 0; i < 8; i++) {
+    s = p.producer(P, 0x100 + 8 * i, 0x8000 + 0x40 * i);
+    p.gap(1);
+    p.consumer(C, 0x8000 + 0x40 * i + 0x10, P, s);
+    p.gap(2);
+  }
+  // a self-link walk of Q: its first op allocates with a self-observation
+  uint16_t prev = 0;
+  for (int i = 0; i < 3; i++) {
+    Record r;
+    r.hash = Q;
+    r.va = 0x200000 + 0x40 * i;
+    r.value = 0x200000 + 0x40 * (i + 1);
+    r.stamp = p.next_stamp();
+    r.obs_valid = (i > 0);
+    r.obs_hash = Q;
+    r.obs_stamp = prev;
+    prev = r.stamp;
+    p.add(r);
+    p.gap(2);
+  }
+  // p2 with self-observations on P's confident entry: the first clears the
+  // hysteresis bit, the second allocates
+  prev = 0;
+  for (int i = 0; i < 3; i++) {
+    Record r;
+    r.hash = p2;
+    r.va = 0x300000 + 0x40 * i;
+    r.value = 0x300000 + 0x40 * (i + 1);
+    r.stamp = p.next_stamp();
+    r.obs_valid = (i > 0);
+    r.obs_hash = p2;
+    r.obs_stamp = prev;
+    prev = r.stamp;
+    p.add(r);
+    p.gap(2);
+  }
+  feed(m, p);
+  bench.run(p);
+  compare(c, bench, m);
+  c.expect(bench.got_cnt.purge == 4, "purges", bench.got_cnt.purge, 4);
+  c.expect(bench.got_cnt.allocated == 3, "allocations", bench.got_cnt.allocated, 3);
+  return c.fails;
+}
+
 static int test_flip(Bench &bench) {
   Check c{"chain-select flip"};
   Config cfg = base_config();
@@ -1288,7 +1346,8 @@ int main(int argc, char **argv) {
       {"back_to_back", test_back_to_back}, {"line_merge", test_line_merge},
       {"slot_replace", test_slot_replace}, {"slot_keep", test_slot_keep},
       {"self_loop", test_self_loop},
-      {"hysteresis", test_hysteresis},   {"flip", test_flip},
+      {"hysteresis", test_hysteresis},   {"self_miss", test_self_miss},
+      {"flip", test_flip},
       {"flip_overflow", test_flip_overflow},
       {"runahead", test_runahead},       {"hop", test_hop},
       {"context_switch", test_context_switch}, {"switch_drain", test_switch_drain},
