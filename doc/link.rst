@@ -26,10 +26,26 @@ a 16-entry observation buffer (OB) until that op.
    * - ``mpf_link_queue``
      - Op queue of one bank, two pushes and one pop per cycle
    * - ``mpf_link_bank``
-     - Table RAM, valid, pending-K and proven arrays, the op pipeline with
-       forwarding, run-ahead, hop and probe outputs, chain-select flip queue
+     - One bank: table RAM, valid, pending-K and proven arrays, the stage
+       registers of the op pipeline with forwarding, tag check, K step and
+       hop chase lookup, the written entry and the write-back register, and
+       the event counts of the bank; it connects the five modules below
+   * - ``mpf_link_select``
+     - Second stage: the op's observations (its own first, then the four
+       the OB selected), stamp pairing, the OB entries the op frees and its
+       purge count
+   * - ``mpf_link_beta``
+     - Third stage: the 16 ``beta_i`` sums and their range and marker test
+       without the sums
    * - ``mpf_link_update``
-     - Compare and update of the four slots, slot choice and predictions
+     - Third stage: compare and update of the four slots, slot choice and
+       predictions
+   * - ``mpf_link_out``
+     - Third stage onwards: run-ahead, hop and grant decisions, ``K *
+       stride``, the allocation, probe and notice registers, direct
+       candidates through ``mpf_link_direct``
+   * - ``mpf_link_flip``
+     - Chain-select flip queue of one bank and the count of flips it loses
    * - ``mpf_link_direct``
      - Line merge, the direct candidate buffer of one bank and its count of
        candidates of an old generation
@@ -270,18 +286,21 @@ the head, which is then its cycle 1.
 
 .. list-table:: Op pipeline of one bank (op read in cycle 1)
    :header-rows: 1
-   :widths: 10 90
+   :widths: 8 67 25
 
    * - Cycle
      - Work
+     - Modules
    * - 1
      - Table read issued (queue head, else the bypassing record). Record and
        observation fields registered.
+     - ``mpf_link``, ``mpf_link_bank``
    * - 2
      - Producer test and queue push. Table data, forwarding, tag check, OB
        selection, stamp pairing, OB removal and purge count, K step, hop
        chase lookup. The four selected observations (consumer hash and
        address) and the last value are registered.
+     - ``mpf_link_bank``, ``mpf_link_ob``, ``mpf_link_select``
    * - 3
      - Stride verdict of a bypassed op arrives. 16 ``beta_i`` subtractions at
        68 bits, beside them the range and marker test without the sums.
@@ -289,12 +308,16 @@ the head, which is then its cycle 1.
        write-back to the RAM. Best ``alpha`` on the old ``Q`` and four
        ``alpha * V + beta`` sums. ``K * stride`` by shift and add. Notice,
        probe and flips registered.
+     - ``mpf_link_beta``, ``mpf_link_update``, ``mpf_link_bank``,
+       ``mpf_link_out``, ``mpf_link_flip``
    * - 4
      - Line merge. The first direct candidate leaves on ``m_cand`` when the
        bank's candidate buffer is empty. Probe, notice and flip outputs are
        valid. Run-ahead address ``VA + K * stride``.
+     - ``mpf_link_out``, ``mpf_link_direct``, ``mpf_link_flip``
    * - 5
      - Allocation output valid.
+     - ``mpf_link_out``
 
 For a bypassed op a direct candidate is therefore on ``m_cand`` in cycle 4,
 which is the cycle the block budget gives to the candidate queue in mpf_xlat.

@@ -114,7 +114,6 @@ module mpf_link_bank #(
   localparam integer KW = `MPF_K_W;
   localparam integer IW = `MPF_LINK_BANK_IDX_W;
   localparam integer GW = `MPF_GEN_W;
-  localparam integer SUM_W = `MPF_XLEN + 4;
 
   // entry fields
   localparam integer SLOT_W = 1 + HW + A * (BW + `MPF_Q_W);
@@ -126,9 +125,6 @@ module mpf_link_bank #(
   localparam integer E_SLOTS = E_HYST + 1;
   localparam integer ENTRY_W = E_SLOTS + S * SLOT_W;
 
-  localparam [BW-1:0] UNUSABLE = {1'b1, {(BW - 1) {1'b0}}};
-  localparam integer CBUF_DEPTH = 4;
-  localparam integer FLIP_DEPTH = 8;
 
 
   // table
@@ -258,55 +254,30 @@ module mpf_link_bank #(
   assign ob_op_lane = s2_lane_reg;
   assign ob_op_group = s2_bypass_reg;
 
-  reg [S-1:0] obs_valid;
-  reg [S-1:0] obs_from_ob;
-  reg [S*TW-1:0] obs_stamp;
-  reg [S*HW-1:0] obs_hash;
-  reg [S*VW-1:0] obs_va;
-  reg [S-1:0] obs_apply;
-  reg [4:0] cand_count;
-  reg [4:0] purge_count;
+  wire [   S-1:0] obs_apply;
+  wire [S*HW-1:0] obs_hash;
+  wire [S*VW-1:0] obs_va;
+  wire [     4:0] purge_count;
 
-  always @(*) begin : p_obs_valid
-    integer i;
-    integer c;
-
-    if (s2_self_valid) begin
-      obs_valid = {ob_sel_valid[S-2:0], 1'b1};
-      obs_from_ob = {{(S - 1) {1'b1}}, 1'b0};
-      obs_stamp = {ob_sel_stamp[(S-1)*TW-1:0], s2_self_stamp};
-      obs_hash = {ob_sel_cons_hash[(S-1)*HW-1:0], s2_hash_reg};
-      obs_va = {ob_sel_va[(S-1)*VW-1:0], s2_va_reg};
-    end else begin
-      obs_valid = ob_sel_valid;
-      obs_from_ob = {S{1'b1}};
-      obs_stamp = ob_sel_stamp;
-      obs_hash = ob_sel_cons_hash;
-      obs_va = ob_sel_va;
-    end
-
-    for (c = 0; c < S; c = c + 1) begin
-      obs_apply[c] = obs_valid[c] && s2_hit && obs_stamp[c*TW+:TW] == s2_last_stamp;
-    end
-
-    // every other visible observation of this producer is stale, an unpaired
-    // self-observation included, and the applied ones sit in distinct
-    // candidate entries, so counting them is enough
-    cand_count = 5'd0;
-    for (i = 0; i <= N; i = i + 1) begin
-      cand_count = cand_count + {4'd0, ob_cand[i]};
-    end
-    for (c = 0; c < S; c = c + 1) begin
-      cand_count = cand_count - {4'd0, obs_apply[c] && obs_from_ob[c]};
-    end
-    cand_count  = cand_count + {4'd0, s2_self_valid && !obs_apply[0]};
-
-    // an op that misses its tag leaves the OB as it is, but loses its own
-    // observation, which travels with it
-    purge_count = !s2_op ? 5'd0 : s2_hit ? cand_count : {4'd0, s2_self_valid};
-  end
-
-  assign ob_remove = (s2_op && s2_hit) ? ob_cand : {(N + 1) {1'b0}};
+  mpf_link_select u_select (
+      .op              (s2_op),
+      .hit             (s2_hit),
+      .hash            (s2_hash_reg),
+      .va              (s2_va_reg),
+      .last_stamp      (s2_last_stamp),
+      .self_valid      (s2_self_valid),
+      .self_stamp      (s2_self_stamp),
+      .ob_cand         (ob_cand),
+      .ob_sel_valid    (ob_sel_valid),
+      .ob_sel_stamp    (ob_sel_stamp),
+      .ob_sel_cons_hash(ob_sel_cons_hash),
+      .ob_sel_va       (ob_sel_va),
+      .obs_apply       (obs_apply),
+      .obs_hash        (obs_hash),
+      .obs_va          (obs_va),
+      .purge_count     (purge_count),
+      .ob_remove       (ob_remove)
+  );
 
   // run-ahead distance
   wire s2_pending = pending_reg[s2_index];
@@ -393,141 +364,16 @@ module mpf_link_bank #(
 
   // third stage: compare and update
 
-  // beta_i for each observation and alpha, at full width. The second stage
-  // only selects the observations and registers them with the last value; the
-  // sum runs here, where only the written beta waits for it. The compare does
-  // not use it (mpf_link_update compares the slot's beta sum-addressed) and the
-  // range and marker test below runs beside it.
-  reg  [S*A*SUM_W-1:0] sub_a;
-  reg  [S*A*SUM_W-1:0] sub_b;
-  wire [S*A*SUM_W-1:0] diff;
-  reg  [   S*A*BW-1:0] beta_i;
+  // beta_i of the registered observations and its range and marker test
+  wire [S*A*BW-1:0] beta_i;
+  wire [   S*A-1:0] s3_obs_ok;
 
-  always @(*) begin : p_sub_a
-    integer c;
-    integer a;
-
-    for (c = 0; c < S; c = c + 1) begin
-      for (a = 0; a < A; a = a + 1) begin
-        sub_a[(c*A+a)*SUM_W+:SUM_W] = {
-          {(SUM_W - VW) {s3_obs_va_reg[c*VW+VW-1]}}, s3_obs_va_reg[c*VW+:VW]
-        };
-        sub_b[(c*A+a)*SUM_W+:SUM_W] = ~({{(SUM_W - XW) {s3_last_reg[XW-1]}}, s3_last_reg} << a);
-      end
-    end
-  end
-
-  genvar gi;
-  generate
-    for (gi = 0; gi < S * A; gi = gi + 1) begin : g_sub
-      mpf_link_add #(
-          .WIDTH(SUM_W)
-      ) u_sub (
-          .a  (sub_a[gi*SUM_W+:SUM_W]),
-          .b  (sub_b[gi*SUM_W+:SUM_W]),
-          .cin(1'b1),
-          .sum(diff[gi*SUM_W+:SUM_W])
-      );
-    end
-  endgenerate
-
-  always @(*) begin : p_beta_i
-    integer i;
-
-    for (i = 0; i < S * A; i = i + 1) begin
-      beta_i[i*BW+:BW] = diff[i*SUM_W+:BW];
-    end
-  end
-
-  // the range and marker test of beta_i = a + b + 1 (a the address, b the
-  // inverted alpha * V) without the full sum: the carry into bit 47 comes from
-  // a 47-bit sum, the high bits are tested carry-free for both carries, and the
-  // marker -2^47 is a carry-free equality at full width
-  localparam integer LO_W = BW - 1;
-  localparam integer HI_W = SUM_W - LO_W;
-  localparam [SUM_W-1:0] MARKER_M1 = {{(SUM_W - BW) {1'b1}}, UNUSABLE} - {{(SUM_W - 1) {1'b0}}, 1'b1};
-  wire [S*A*(LO_W+1)-1:0] low_sum;
-  reg [S*A-1:0] s3_obs_ok;
-
-  generate
-    for (gi = 0; gi < S * A; gi = gi + 1) begin : g_low
-      mpf_link_add #(
-          .WIDTH(LO_W + 1)
-      ) u_low (
-          .a  ({1'b0, sub_a[gi*SUM_W+:LO_W]}),
-          .b  ({1'b0, sub_b[gi*SUM_W+:LO_W]}),
-          .cin(1'b1),
-          .sum(low_sum[gi*(LO_W+1)+:LO_W+1])
-      );
-    end
-  endgenerate
-
-  wire [S*A-1:0] hi_zero;
-  wire [S*A-1:0] hi_ones;
-  wire [S*A-1:0] hi_m2;
-  wire [S*A-1:0] is_marker;
-
-  generate
-    for (gi = 0; gi < S * A; gi = gi + 1) begin : g_range
-      mpf_link_sumeq #(
-          .WIDTH(HI_W)
-      ) u_zero (
-          .a (sub_a[gi*SUM_W+LO_W+:HI_W]),
-          .b (sub_b[gi*SUM_W+LO_W+:HI_W]),
-          .k ({HI_W{1'b0}}),
-          .eq(hi_zero[gi])
-      );
-      mpf_link_sumeq #(
-          .WIDTH(HI_W)
-      ) u_ones (
-          .a (sub_a[gi*SUM_W+LO_W+:HI_W]),
-          .b (sub_b[gi*SUM_W+LO_W+:HI_W]),
-          .k ({HI_W{1'b1}}),
-          .eq(hi_ones[gi])
-      );
-      mpf_link_sumeq #(
-          .WIDTH(HI_W)
-      ) u_m2 (
-          .a (sub_a[gi*SUM_W+LO_W+:HI_W]),
-          .b (sub_b[gi*SUM_W+LO_W+:HI_W]),
-          .k ({{(HI_W - 1) {1'b1}}, 1'b0}),
-          .eq(hi_m2[gi])
-      );
-      mpf_link_sumeq #(
-          .WIDTH(SUM_W)
-      ) u_marker (
-          .a (sub_a[gi*SUM_W+:SUM_W]),
-          .b (sub_b[gi*SUM_W+:SUM_W]),
-          .k (MARKER_M1),
-          .eq(is_marker[gi])
-      );
-    end
-  endgenerate
-
-  // the high bits of the sum are all equal when they are 0 or -1 after the
-  // carry from the low bits
-  always @(*) begin : p_obs_ok
-    integer i;
-
-    for (i = 0; i < S * A; i = i + 1) begin
-      s3_obs_ok[i] = (low_sum[i*(LO_W+1)+LO_W] ? (hi_ones[i] || hi_m2[i]) : (hi_zero[i] || hi_ones[i])) &&
-          !is_marker[i];
-    end
-  end
-
-  // the same test from the sum, read only by the bound checker
-  // verilator lint_off UNUSEDSIGNAL
-  reg [S*A-1:0] obs_ok_ref;
-  // verilator lint_on UNUSEDSIGNAL
-  always @(*) begin : p_obs_ok_ref
-    integer i;
-
-    for (i = 0; i < S * A; i = i + 1) begin
-      obs_ok_ref[i] = ((diff[i*SUM_W+BW-1+:SUM_W-BW+1] == {(SUM_W - BW + 1) {1'b0}}) ||
-          (diff[i*SUM_W+BW-1+:SUM_W-BW+1] == {(SUM_W - BW + 1) {1'b1}})) &&
-          diff[i*SUM_W+:BW] != UNUSABLE;
-    end
-  end
+  mpf_link_beta u_beta (
+      .obs_va    (s3_obs_va_reg),
+      .last_value(s3_last_reg),
+      .beta_i    (beta_i),
+      .obs_ok    (s3_obs_ok)
+  );
 
   wire [S*SLOT_W-1:0] slots_next;
   wire confident;
@@ -639,254 +485,79 @@ module mpf_link_bank #(
 
   assign entry_valid = valid_reg;
 
-  // run-ahead and hop decisions
-  wire verdict_valid = s3_verdict_live_reg ? s_verdict_valid[s3_lane_reg] : s3_verdict_valid_reg;
-  wire verdict_conf = s3_verdict_live_reg ? s_verdict_conf[s3_lane_reg] : s3_verdict_conf_reg;
-  wire [`MPF_STRIDE_W-1:0] verdict_stride = s3_verdict_live_reg ?
-      s_verdict_stride[s3_lane_reg*`MPF_STRIDE_W+:`MPF_STRIDE_W] : s3_verdict_stride_reg;
-  wire stride_conf = s3_op_reg && verdict_valid && verdict_conf;
-  wire any_pred = (pred != {S{1'b0}});
-  wire runahead = ctrl_runahead_en && stride_conf && any_pred;
-
-  reg self_pred;
-  reg [VW-1:0] self_va;
-  reg self_va_ok;
-  always @(*) begin : p_self_pred
-    integer i;
-
-    self_pred = 1'b0;
-    self_va = {VW{1'b0}};
-    self_va_ok = 1'b0;
-    for (i = 0; i < S; i = i + 1) begin
-      if (!self_pred && pred[i] && pred_self[i]) begin
-        self_pred = 1'b1;
-        self_va = pred_va[i*VW+:VW];
-        self_va_ok = pred_va_ok[i];
-      end
-    end
-  end
-
-  wire hop_try = ctrl_hop_en && s3_op_reg && self_pred && !stride_conf;
-  wire hop = hop_try && !s3_hop_active_reg;
-  wire grant = hop_try && s3_hop_active_reg;
-
-  // k * stride by shift and add; the record address is added one cycle later
-  localparam integer KS_W = `MPF_STRIDE_W + KW;
-  wire [KW-1:0] k_use = (s3_k_reg > ctrl_k_limit) ? ctrl_k_limit : s3_k_reg;
-  wire [KS_W-1:0] stride_ext = {{KW{verdict_stride[`MPF_STRIDE_W-1]}}, verdict_stride};
-  wire [KS_W-1:0] k_stride = (k_use[0] ? stride_ext : {KS_W{1'b0}}) +
-      (k_use[1] ? (stride_ext << 1) : {KS_W{1'b0}}) + (k_use[2] ? (stride_ext << 2) : {KS_W{1'b0}}) +
-      (k_use[3] ? (stride_ext << 3) : {KS_W{1'b0}}) + (k_use[4] ? (stride_ext << 4) : {KS_W{1'b0}});
-
-  // outputs of the op
-  reg ahead_valid_reg;
-  reg ahead_runahead_reg;
-  reg [`MPF_ALLOC_KIND_W-1:0] ahead_kind_reg;
-  reg [GW-1:0] ahead_gen_reg;
-  reg [VW-1:0] ahead_va_reg;
-  reg ahead_va_ok_reg;
-  reg [KS_W-1:0] ahead_k_stride_reg;
-  reg [IW:0] ahead_index_reg;
-  reg [`MPF_FUNCT3_W-1:0] ahead_funct3_reg;
-  reg [S-1:0] ahead_slot_valid_reg;
-  reg [S-1:0] ahead_slot_self_reg;
-  reg [S*`MPF_ALPHA_W-1:0] ahead_slot_alpha_reg;
-  reg [S*BW-1:0] ahead_slot_beta_reg;
-  reg alloc_valid_reg;
-  reg [`MPF_ALLOC_KIND_W-1:0] alloc_kind_reg;
-  reg [IW:0] alloc_index_reg;
-  reg [GW-1:0] alloc_gen_reg;
-  reg [VW-1:0] alloc_va_reg;
-  reg alloc_va_ok_reg;
-  reg [`MPF_FUNCT3_W-1:0] alloc_funct3_reg;
-  reg [S-1:0] alloc_slot_valid_reg;
-  reg [S-1:0] alloc_slot_self_reg;
-  reg [S*`MPF_ALPHA_W-1:0] alloc_slot_alpha_reg;
-  reg [S*BW-1:0] alloc_slot_beta_reg;
-  reg probe_valid_reg;
-  reg [IW:0] probe_index_reg;
-  reg [`MPF_VA_LINE_W-1:0] probe_line_reg;
-  reg [`MPF_LINE_OFF_W-1:0] probe_offset_reg;
-  reg [GW-1:0] probe_gen_reg;
-  reg ra_valid_reg;
-  reg [HW-1:0] ra_hash_reg;
-  reg ra_on_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || ctx_switch) begin
-      probe_valid_reg <= 1'b0;
-    end else begin
-      probe_valid_reg <= s3_op_reg && s3_hit_reg;
-    end
-  end
-
-  // allocations of draining ops go on to the chain tracker, which drops and
-  // counts them by generation, and their notices still reach the stride table
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ahead_valid_reg <= 1'b0;
-      alloc_valid_reg <= 1'b0;
-      ra_valid_reg    <= 1'b0;
-    end else begin
-      ahead_valid_reg <= runahead || hop || grant;
-      alloc_valid_reg <= ahead_valid_reg;
-      ra_valid_reg    <= stride_conf;
-    end
-  end
-
-  // the allocation takes one more cycle for the run-ahead address
-  wire [SUM_W-1:0] ahead_sum;
-
-  mpf_link_add #(
-      .WIDTH(SUM_W)
-  ) u_ahead (
-      .a  ({{(SUM_W - VW) {ahead_va_reg[VW-1]}}, ahead_va_reg}),
-      .b  ({{(SUM_W - KS_W) {ahead_k_stride_reg[KS_W-1]}}, ahead_k_stride_reg}),
-      .cin(1'b0),
-      .sum(ahead_sum)
-  );
-
-  wire ahead_ok = (ahead_sum[SUM_W-1:VW-1] == {(SUM_W - VW + 1) {1'b0}}) ||
-      (ahead_sum[SUM_W-1:VW-1] == {(SUM_W - VW + 1) {1'b1}});
-
-  always @(posedge clk) begin
-    ahead_runahead_reg <= runahead;
-    ahead_kind_reg <= runahead ? `MPF_ALLOC_RUNAHEAD : hop ? `MPF_ALLOC_HOP : `MPF_ALLOC_GRANT;
-    ahead_gen_reg <= s3_gen_reg;
-    ahead_va_reg <= runahead ? s3_va_reg : self_va;
-    ahead_va_ok_reg <= self_va_ok;
-    ahead_k_stride_reg <= k_stride;
-    alloc_kind_reg <= ahead_kind_reg;
-    alloc_gen_reg <= ahead_gen_reg;
-    alloc_va_reg <= ahead_runahead_reg ? ahead_sum[VW-1:0] : ahead_va_reg;
-    alloc_va_ok_reg <= ahead_runahead_reg ? ahead_ok : ahead_va_ok_reg;
-    ahead_index_reg <= s3_hash_reg[IW:0];
-    ahead_funct3_reg <= s3_funct3_reg;
-    ahead_slot_valid_reg <= pred;
-    ahead_slot_self_reg <= pred_self & pred;
-    ahead_slot_alpha_reg <= pred_alpha;
-    ahead_slot_beta_reg <= pred_beta;
-    alloc_index_reg <= ahead_index_reg;
-    alloc_funct3_reg <= ahead_funct3_reg;
-    alloc_slot_valid_reg <= ahead_slot_valid_reg;
-    alloc_slot_self_reg <= ahead_slot_self_reg;
-    alloc_slot_alpha_reg <= ahead_slot_alpha_reg;
-    alloc_slot_beta_reg <= ahead_slot_beta_reg;
-    probe_index_reg <= s3_hash_reg[IW:0];
-    probe_line_reg <= s3_va_reg[VW-1:`MPF_LINE_OFF_W];
-    probe_offset_reg <= s3_va_reg[`MPF_LINE_OFF_W-1:0];
-    probe_gen_reg <= s3_gen_reg;
-    ra_hash_reg <= s3_hash_reg;
-    ra_on_reg <= runahead;
-  end
-
-  assign m_alloc_valid = alloc_valid_reg;
-  assign m_alloc_kind = alloc_kind_reg;
-  assign m_alloc_index = alloc_index_reg;
-  assign m_alloc_gen = alloc_gen_reg;
-  assign m_alloc_va = alloc_va_reg;
-  assign m_alloc_va_ok = alloc_va_ok_reg;
-  assign m_alloc_funct3 = alloc_funct3_reg;
-  assign m_alloc_slot_valid = alloc_slot_valid_reg;
-  assign m_alloc_slot_self = alloc_slot_self_reg;
-  assign m_alloc_slot_alpha = alloc_slot_alpha_reg;
-  assign m_alloc_slot_beta = alloc_slot_beta_reg;
-  assign m_probe_valid = probe_valid_reg && probe_gen_reg == ctx_gen;
-  assign m_probe_index = probe_index_reg;
-  assign m_probe_line = probe_line_reg;
-  assign m_probe_offset = probe_offset_reg;
-  assign m_probe_gen = probe_gen_reg;
-  assign m_ra_valid = ra_valid_reg;
-  assign m_ra_hash = ra_hash_reg;
-  assign m_ra_on = ra_on_reg;
-
-  // direct candidates: suppression and the hop line
-  wire direct_on = ctrl_direct_en && !(runahead && proven_reg[s3_index]);
-  wire hop_line_kill = self_pred && (s3_hop_active_reg || hop);
-
-  mpf_link_direct #(
-      .DEPTH(CBUF_DEPTH)
-  ) u_direct (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (ctx_switch),
-      .ctx_gen     (ctx_gen),
-      .in_valid    (direct_on ? pred : {S{1'b0}}),
-      .in_va       (pred_va),
-      .in_va_ok    (pred_va_ok),
-      .in_index    (s3_hash_reg[IW:0]),
-      .in_gen      (s3_gen_reg),
-      .in_kill     (hop_line_kill),
-      .in_kill_line(self_va[VW-1:`MPF_LINE_OFF_W]),
-      .m_valid     (m_cand_valid),
-      .m_va        (m_cand_va),
-      .m_va_ok     (m_cand_va_ok),
-      .m_pf_id     (m_cand_pf_id),
-      .m_gen       (m_cand_gen),
-      .drop_count  (cnt_direct_drop),
-      .stale_count (cnt_stale)
+  // run-ahead, hop and grant decisions, allocations, probes, notices and direct candidates
+  mpf_link_out u_out (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctrl_direct_en     (ctrl_direct_en),
+      .ctrl_runahead_en   (ctrl_runahead_en),
+      .ctrl_hop_en        (ctrl_hop_en),
+      .ctrl_k_limit       (ctrl_k_limit),
+      .ctx_switch         (ctx_switch),
+      .ctx_gen            (ctx_gen),
+      .op                 (s3_op_reg),
+      .hit                (s3_hit_reg),
+      .hash               (s3_hash_reg),
+      .va                 (s3_va_reg),
+      .funct3             (s3_funct3_reg),
+      .gen                (s3_gen_reg),
+      .lane               (s3_lane_reg),
+      .k                  (s3_k_reg),
+      .hop_active         (s3_hop_active_reg),
+      .proven             (proven_reg[s3_index]),
+      .verdict_live       (s3_verdict_live_reg),
+      .held_verdict_valid (s3_verdict_valid_reg),
+      .held_verdict_conf  (s3_verdict_conf_reg),
+      .held_verdict_stride(s3_verdict_stride_reg),
+      .s_verdict_valid    (s_verdict_valid),
+      .s_verdict_conf     (s_verdict_conf),
+      .s_verdict_stride   (s_verdict_stride),
+      .pred               (pred),
+      .pred_self          (pred_self),
+      .pred_alpha         (pred_alpha),
+      .pred_beta          (pred_beta),
+      .pred_va            (pred_va),
+      .pred_va_ok         (pred_va_ok),
+      .m_cand_valid       (m_cand_valid),
+      .m_cand_va          (m_cand_va),
+      .m_cand_va_ok       (m_cand_va_ok),
+      .m_cand_pf_id       (m_cand_pf_id),
+      .m_cand_gen         (m_cand_gen),
+      .m_alloc_valid      (m_alloc_valid),
+      .m_alloc_kind       (m_alloc_kind),
+      .m_alloc_index      (m_alloc_index),
+      .m_alloc_gen        (m_alloc_gen),
+      .m_alloc_va         (m_alloc_va),
+      .m_alloc_va_ok      (m_alloc_va_ok),
+      .m_alloc_funct3     (m_alloc_funct3),
+      .m_alloc_slot_valid (m_alloc_slot_valid),
+      .m_alloc_slot_self  (m_alloc_slot_self),
+      .m_alloc_slot_alpha (m_alloc_slot_alpha),
+      .m_alloc_slot_beta  (m_alloc_slot_beta),
+      .m_probe_valid      (m_probe_valid),
+      .m_probe_index      (m_probe_index),
+      .m_probe_line       (m_probe_line),
+      .m_probe_offset     (m_probe_offset),
+      .m_probe_gen        (m_probe_gen),
+      .m_ra_valid         (m_ra_valid),
+      .m_ra_hash          (m_ra_hash),
+      .m_ra_on            (m_ra_on),
+      .cnt_direct_drop    (cnt_direct_drop),
+      .cnt_stale          (cnt_stale)
   );
 
   // chain-select flips, one per cycle
-  reg [`MPF_CSEL_IDX_W-1:0] flip_fifo_reg[0:FLIP_DEPTH-1];
-  reg [2:0] flip_head_reg;
-  reg [2:0] flip_tail_reg;
-  reg [3:0] flip_count_reg;
-  reg [2:0] flip_pushes;
-  reg [2:0] flip_lost;
-  reg [S-1:0] flip_write;
-  reg [3*S-1:0] flip_write_ptr;
-  wire flip_pop = (flip_count_reg != 4'd0);
+  wire [2:0] flip_lost;
 
-  // flips beyond the free space are lost; each slot's place comes from a
-  // count of the lower flips, so the slots do not wait on each other
-  reg [3:0] flip_room;
-  reg [2:0] flips_below;
-
-  always @(*) begin : p_flip_pushes
-    integer i;
-    integer j;
-
-    flip_room   = FLIP_DEPTH[3:0] - flip_count_reg;
-    flip_pushes = 3'd0;
-    flip_lost   = 3'd0;
-    flips_below = 3'd0;
-    for (i = 0; i < S; i = i + 1) begin
-      flips_below = 3'd0;
-      for (j = 0; j < i; j = j + 1) begin
-        flips_below = flips_below + {2'b00, flip[j]};
-      end
-      flip_write[i] = flip[i] && ({1'b0, flips_below} < flip_room);
-      flip_write_ptr[i*3+:3] = flip_tail_reg + flips_below;
-      flip_pushes = flip_pushes + {2'b00, flip_write[i]};
-      flip_lost = flip_lost + {2'b00, flip[i] && !flip_write[i]};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      flip_head_reg  <= 3'd0;
-      flip_tail_reg  <= 3'd0;
-      flip_count_reg <= 4'd0;
-    end else begin
-      flip_head_reg  <= flip_head_reg + {2'b00, flip_pop};
-      flip_tail_reg  <= flip_tail_reg + flip_pushes;
-      flip_count_reg <= flip_count_reg + {1'b0, flip_pushes} - {3'b000, flip_pop};
-    end
-  end
-
-  always @(posedge clk) begin : p_flip_fifo
-    integer slot;
-
-    for (slot = 0; slot < S; slot = slot + 1) begin
-      if (flip_write[slot]) begin
-        flip_fifo_reg[flip_write_ptr[slot*3+:3]] <= flip_index[slot*`MPF_CSEL_IDX_W+:`MPF_CSEL_IDX_W];
-      end
-    end
-  end
-
-  assign m_flip_valid = flip_pop;
-  assign m_flip_index = flip_fifo_reg[flip_head_reg];
+  mpf_link_flip u_flip (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flip        (flip),
+      .flip_index  (flip_index),
+      .m_flip_valid(m_flip_valid),
+      .m_flip_index(m_flip_index),
+      .lost        (flip_lost)
+  );
 
   // event counts
   // purges of the op ahead are counted a cycle late to keep the count off the selection path

@@ -18,6 +18,10 @@ rtl/mpf_link_sumeq.v
 rtl/mpf_link_update.v
 rtl/mpf_link_count.v
 rtl/mpf_link_direct.v
+rtl/mpf_link_select.v
+rtl/mpf_link_beta.v
+rtl/mpf_link_out.v
+rtl/mpf_link_flip.v
 rtl/mpf_link_bank.v
 rtl/mpf_link.v
 rtl/mpf_chase_pick.v

@@ -207,8 +207,8 @@ bind mpf_link mpf_link_checker u_link_checker (
     .queue_accept_0(q_push_accept[0]),
     .queue_accept_1(q_push_accept[1]),
     .fast_ok_equal({
-      g_bank[1].u_bank.s3_obs_ok == g_bank[1].u_bank.obs_ok_ref,
-      g_bank[0].u_bank.s3_obs_ok == g_bank[0].u_bank.obs_ok_ref
+      g_bank[1].u_bank.s3_obs_ok == g_bank[1].u_bank.u_beta.obs_ok_ref,
+      g_bank[0].u_bank.s3_obs_ok == g_bank[0].u_bank.u_beta.obs_ok_ref
     }),
     .fast_compare_equal({
       g_bank[1].u_bank.u_update.fast_equal_ok, g_bank[0].u_bank.u_update.fast_equal_ok

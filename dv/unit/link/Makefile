@@ -2,7 +2,7 @@ ROOT  := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/link
 NPROC ?= $(shell nproc)
 RTL   := $(ROOT)/rtl
-SRCS  := $(RTL)/mpf_link.v $(RTL)/mpf_link_bank.v $(RTL)/mpf_link_ob.v \
+SRCS  := $(RTL)/mpf_link.v $(RTL)/mpf_link_bank.v $(RTL)/mpf_link_select.v $(RTL)/mpf_link_beta.v $(RTL)/mpf_link_out.v $(RTL)/mpf_link_flip.v $(RTL)/mpf_link_ob.v \
          $(RTL)/mpf_link_queue.v $(RTL)/mpf_link_update.v $(RTL)/mpf_link_direct.v \
          $(RTL)/mpf_link_count.v $(RTL)/mpf_link_add.v $(RTL)/mpf_link_sumeq.v $(RTL)/mpf_ram_1r1w.v $(RTL)/sva/mpf_link_checker.sv
 

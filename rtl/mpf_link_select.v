@@ -1,0 +1,88 @@
+`include "mpf_defs.vh"
+
+// Observations of the op in the second stage of one link bank: its own
+// observation first, then the four newest the OB selected, their pairing with
+// the entry's stamp, the entries the op frees and the purge count
+module mpf_link_select (
+    input wire                    op,
+    input wire                    hit,
+    input wire [ `MPF_HASH_W-1:0] hash,
+    input wire [   `MPF_VA_W-1:0] va,
+    input wire [`MPF_STAMP_W-1:0] last_stamp,
+    input wire                    self_valid,
+    input wire [`MPF_STAMP_W-1:0] self_stamp,
+
+    input wire [               `MPF_OB_ENTRIES:0] ob_cand,
+    input wire [             `MPF_LINK_SLOTS-1:0] ob_sel_valid,
+    input wire [`MPF_LINK_SLOTS*`MPF_STAMP_W-1:0] ob_sel_stamp,
+    input wire [ `MPF_LINK_SLOTS*`MPF_HASH_W-1:0] ob_sel_cons_hash,
+    input wire [   `MPF_LINK_SLOTS*`MPF_VA_W-1:0] ob_sel_va,
+
+    output wire [            `MPF_LINK_SLOTS-1:0] obs_apply,
+    output wire [`MPF_LINK_SLOTS*`MPF_HASH_W-1:0] obs_hash,
+    output wire [  `MPF_LINK_SLOTS*`MPF_VA_W-1:0] obs_va,
+    output wire [                            4:0] purge_count,
+    output wire [              `MPF_OB_ENTRIES:0] ob_remove
+);
+
+  localparam integer S = `MPF_LINK_SLOTS;
+  localparam integer N = `MPF_OB_ENTRIES;
+  localparam integer HW = `MPF_HASH_W;
+  localparam integer TW = `MPF_STAMP_W;
+  localparam integer VW = `MPF_VA_W;
+
+  reg [S-1:0] obs_valid;
+  reg [S-1:0] obs_from_ob;
+  reg [S*TW-1:0] obs_stamp;
+  reg [S*HW-1:0] obs_hash_c;
+  reg [S*VW-1:0] obs_va_c;
+  reg [S-1:0] obs_apply_c;
+  reg [4:0] cand_count;
+  reg [4:0] purge_c;
+
+  always @(*) begin : p_obs_valid
+    integer i;
+    integer c;
+
+    if (self_valid) begin
+      obs_valid = {ob_sel_valid[S-2:0], 1'b1};
+      obs_from_ob = {{(S - 1) {1'b1}}, 1'b0};
+      obs_stamp = {ob_sel_stamp[(S-1)*TW-1:0], self_stamp};
+      obs_hash_c = {ob_sel_cons_hash[(S-1)*HW-1:0], hash};
+      obs_va_c = {ob_sel_va[(S-1)*VW-1:0], va};
+    end else begin
+      obs_valid = ob_sel_valid;
+      obs_from_ob = {S{1'b1}};
+      obs_stamp = ob_sel_stamp;
+      obs_hash_c = ob_sel_cons_hash;
+      obs_va_c = ob_sel_va;
+    end
+
+    for (c = 0; c < S; c = c + 1) begin
+      obs_apply_c[c] = obs_valid[c] && hit && obs_stamp[c*TW+:TW] == last_stamp;
+    end
+
+    // every other visible observation of this producer is stale, an unpaired
+    // self-observation included, and the applied ones sit in distinct
+    // candidate entries, so counting them is enough
+    cand_count = 5'd0;
+    for (i = 0; i <= N; i = i + 1) begin
+      cand_count = cand_count + {4'd0, ob_cand[i]};
+    end
+    for (c = 0; c < S; c = c + 1) begin
+      cand_count = cand_count - {4'd0, obs_apply_c[c] && obs_from_ob[c]};
+    end
+    cand_count = cand_count + {4'd0, self_valid && !obs_apply_c[0]};
+
+    // an op that misses its tag leaves the OB as it is, but loses its own
+    // observation, which travels with it
+    purge_c = !op ? 5'd0 : hit ? cand_count : {4'd0, self_valid};
+  end
+
+  assign obs_apply = obs_apply_c;
+  assign obs_hash = obs_hash_c;
+  assign obs_va = obs_va_c;
+  assign purge_count = purge_c;
+  assign ob_remove = (op && hit) ? ob_cand : {(N + 1) {1'b0}};
+
+endmodule
