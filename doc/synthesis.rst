@@ -331,6 +331,70 @@ The one failing register-to-register path of the unit runs is the second
 link stage (``link.rst``, Synthesis), which two restructurings brought from
 an estimated miss to -81 ps but did not close.
 
+Direct candidate path into mpf_xlat
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the ``make synth`` run of ``b029f6b`` the path from ``va_reg`` in the
+direct candidate buffer of link bank 0 to ``data_reg`` of the ``mpf_xlat``
+notice queue had -87 ps. The path was traced in a wrapper of the two
+``mpf_link_direct`` buffers, ``mpf_xlat`` and ``mpf_acc``, which is not in the
+repository, synthesized with the flow, configuration and timing script of
+``make synth-unit`` and timed with OpenSTA at the slow corner. The wrapper
+drives the buffer inputs and the other ports of ``mpf_xlat`` from ports, so
+its register-to-register figures stand for the shape of the path and not for
+its slack in ``mpf_top``. In the wrapper the path had -346 ps, and its arrival
+times were as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 64 20
+
+   * - Unit
+     - Logic
+     - Arrival (ps)
+   * - ``mpf_link_direct``
+     - 58-bit line compares between the four slots and with the hop line,
+       line merge, buffer bypass and the generation gate on ``m_valid``
+     - 848
+   * - ``mpf_xlat``
+     - Direct queue bypass, source priority and its fanout, candidate select
+       onto ``m_dis_pf_id``
+     - 1,396
+   * - ``mpf_acc``
+     - ``pf_id`` fanout to the 64 link tags, compare and reduction onto
+       ``s_dis_disabled``
+     - 1,968
+   * - ``mpf_xlat``
+     - Enable check and the check chain into the notice lane of the checks
+     - 2,311
+   * - ``mpf_xlat``
+     - Notice queue admission over four lanes, placement and data select
+     - 2,838
+
+The notice queue is the end of the path, but every queue pop, the miss queue
+write and the output register follow the same arbitration, and they failed in
+the wrapper as well (-257 ps into the direct queue, -149 ps into the miss
+queue).
+
+The line compares and the address checks were moved ahead of the buffer's
+stage register. ``mpf_link_direct`` now registers, beside each slot's VA, the
+equality of its line with each lower slot and with the hop line, the
+canonical flag (VA[63:47] all equal) and the null-page flag (VA[47:12] zero),
+and carries both flags with the candidate on ``m_canon`` and ``m_null``.
+After the register only the merge of the registered match bits, the bypass
+and the generation gate remain, and ``mpf_xlat`` takes the two flags instead
+of computing them from ``s_direct_va``. The candidates, their order and the
+direct-path latency of 6 cycles are unchanged (``make test-top-latency``).
+
+In the wrapper the path now has +150 ps, with ``m_valid`` at 446 ps, and its
+worst register-to-register paths are +150 ps into the notice queue, +237 ps
+into the direct queue, +347 ps into the miss queue and +554 ps into the
+output register. The compares add about 290 ps between the buffer inputs and
+the new registers, which is timed from ports in the wrapper. In the link bank
+that logic follows the ``alpha * V + beta`` sums of the third stage, and the
+bank's path into these registers has not been timed. The whole design has
+not been synthesized with this change.
+
 Reduced configuration
 ---------------------
 

@@ -72,9 +72,12 @@ cycle it arrives, and it is written into the queue only if it is not taken.
      - ``ctrl_stride_en``
      - ``DROP_QUEUE_STRIDE``
 
-The canonical, null-page and word-crossing flags are computed from the input
-port in the arrival cycle and stored with the candidate. Only VA[47:0] is kept,
-because every forwarded address is canonical.
+The canonical, null-page and word-crossing flags are stored with the
+candidate. For value-read, chase and stride candidates they are computed from
+the input port in the arrival cycle. A direct candidate brings its flags from
+the flops of the link's candidate buffer (`Direct candidate path`_), and only
+``s_direct_va_ok`` is combined with them here. Only VA[47:0] is kept, because
+every forwarded address is canonical.
 
 Pipeline
 --------
@@ -103,17 +106,55 @@ cycle N+1, which is cycle 5 of the direct-path budget.
    * - N+1
      - ``m_xreq_*`` from flops
 
-The longest path in cycle N runs from the queue heads through the priority
-select and the candidate mux into the CAM compare, the hit reduction and the
-output register enable. It is estimated at about 18 gate levels, which is the
-work the latency budget gives this cycle. The unit has not been synthesized
-yet, so the estimate is not confirmed. The answer of ``mpf_acc`` is in parallel with the
-CAM. The only logic after the output flops is the staleness gate on
-``m_xreq_valid`` (a 4-bit and a 4-bit compare).
+The longest path in cycle N starts at the stage register of the link's direct
+candidate buffer, whose first candidate reaches the direct queue in the cycle
+it leaves that register. It runs through the source priority and the
+candidate select, out to ``mpf_acc`` for the link disable query and back, and
+through the checks into the notice queue (`Direct candidate path`_). The
+micro-TLB lookup is in parallel with the query. The only logic after the
+output flops is the staleness gate on ``m_xreq_valid`` (a 4-bit and a 4-bit
+compare).
 
 A hit that finds the output register busy stays at the head of its queue. A
 miss or a drop does not need the output register, so it completes in cycle N
 even while the register waits for ``m_xreq_ready``.
+
+Direct candidate path
+~~~~~~~~~~~~~~~~~~~~~
+
+A direct candidate leaves ``mpf_link_direct`` in the cycle after its op's
+sums, and is checked here in that same cycle when both queues on its way are
+empty. To keep that cycle short, the buffer compares the slot lines and
+computes the address flags before its stage register, so every direct input
+below comes from flops through the buffer's bypass and read multiplexers.
+
+.. list-table:: Direct candidate inputs, one lane per link bank
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Port
+     - Meaning
+   * - ``s_direct_valid``
+     - Candidate of the current generation, one per VA line of the op
+   * - ``s_direct_va``
+     - Candidate address. Bits 47:0 are used.
+   * - ``s_direct_va_ok``
+     - The full-width sum fits 64-bit signed
+   * - ``s_direct_canon``
+     - VA[63:47] all equal
+   * - ``s_direct_null``
+     - VA[47:12] is 0
+   * - ``s_direct_pf_id``, ``s_direct_gen``
+     - ``{1, link index, slot}`` and the context generation
+
+Check 4 of a direct candidate is ``s_direct_va_ok`` and ``s_direct_canon``,
+and check 5 is ``s_direct_null``. In the whole-design synthesis of
+``b029f6b`` the path from the buffer's VA register through its line merge and
+bypass, the arbitration, the disable query and the checks into the notice
+queue had -87 ps. Moving the line compares and the flags ahead of the
+register brought the same path from -346 ps to +150 ps in a wrapper of the
+two buffers, this unit and ``mpf_acc`` (``synthesis.rst``, Direct candidate
+path into mpf_xlat).
 
 Checks
 ------

@@ -43,6 +43,8 @@ module mpf_link (
     output wire [             `MPF_REC_LANES-1:0] m_cand_valid,
     output wire [   `MPF_REC_LANES*`MPF_VA_W-1:0] m_cand_va,
     output wire [             `MPF_REC_LANES-1:0] m_cand_va_ok,
+    output wire [             `MPF_REC_LANES-1:0] m_cand_canon,
+    output wire [             `MPF_REC_LANES-1:0] m_cand_null,
     output wire [`MPF_REC_LANES*`MPF_PF_ID_W-1:0] m_cand_pf_id,
     output wire [  `MPF_REC_LANES*`MPF_GEN_W-1:0] m_cand_gen,
 
@@ -502,6 +504,8 @@ module mpf_link (
           .m_cand_valid        (m_cand_valid[g]),
           .m_cand_va           (m_cand_va[g*VW+:VW]),
           .m_cand_va_ok        (m_cand_va_ok[g]),
+          .m_cand_canon        (m_cand_canon[g]),
+          .m_cand_null         (m_cand_null[g]),
           .m_cand_pf_id        (m_cand_pf_id[g*`MPF_PF_ID_W+:`MPF_PF_ID_W]),
           .m_cand_gen          (m_cand_gen[g*GW+:GW]),
           .m_alloc_valid       (m_alloc_valid[g]),

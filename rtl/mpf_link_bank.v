@@ -66,6 +66,8 @@ module mpf_link_bank #(
     output wire                    m_cand_valid,
     output wire [   `MPF_VA_W-1:0] m_cand_va,
     output wire                    m_cand_va_ok,
+    output wire                    m_cand_canon,
+    output wire                    m_cand_null,
     output wire [`MPF_PF_ID_W-1:0] m_cand_pf_id,
     output wire [  `MPF_GEN_W-1:0] m_cand_gen,
 
@@ -737,6 +739,8 @@ module mpf_link_bank #(
       .m_valid     (m_cand_valid),
       .m_va        (m_cand_va),
       .m_va_ok     (m_cand_va_ok),
+      .m_canon     (m_cand_canon),
+      .m_null      (m_cand_null),
       .m_pf_id     (m_cand_pf_id),
       .m_gen       (m_cand_gen),
       .drop_count  (cnt_direct_drop),

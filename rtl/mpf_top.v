@@ -124,6 +124,8 @@ module mpf_top (
   wire [                             `MPF_REC_LANES-1:0] direct_valid;
   wire [                   `MPF_REC_LANES*`MPF_VA_W-1:0] direct_va;
   wire [                             `MPF_REC_LANES-1:0] direct_va_ok;
+  wire [                             `MPF_REC_LANES-1:0] direct_canon;
+  wire [                             `MPF_REC_LANES-1:0] direct_null;
   wire [                `MPF_REC_LANES*`MPF_PF_ID_W-1:0] direct_pf_id;
   wire [                  `MPF_REC_LANES*`MPF_GEN_W-1:0] direct_gen;
   wire                                                   chase_cand_valid;
@@ -295,6 +297,8 @@ module mpf_top (
       .m_cand_valid      (direct_valid),
       .m_cand_va         (direct_va),
       .m_cand_va_ok      (direct_va_ok),
+      .m_cand_canon      (direct_canon),
+      .m_cand_null       (direct_null),
       .m_cand_pf_id      (direct_pf_id),
       .m_cand_gen        (direct_gen),
       .m_alloc_valid     (alloc_valid),
@@ -412,6 +416,8 @@ module mpf_top (
       .s_direct_valid     (direct_valid),
       .s_direct_va        (direct_va),
       .s_direct_va_ok     (direct_va_ok),
+      .s_direct_canon     (direct_canon),
+      .s_direct_null      (direct_null),
       .s_direct_pf_id     (direct_pf_id),
       .s_direct_gen       (direct_gen),
       .s_stride_valid     (stride_cand_valid),

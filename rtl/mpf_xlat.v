@@ -40,6 +40,8 @@ module mpf_xlat (
     input wire [             `MPF_REC_LANES-1:0] s_direct_valid,
     input wire [   `MPF_REC_LANES*`MPF_VA_W-1:0] s_direct_va,
     input wire [             `MPF_REC_LANES-1:0] s_direct_va_ok,
+    input wire [             `MPF_REC_LANES-1:0] s_direct_canon,
+    input wire [             `MPF_REC_LANES-1:0] s_direct_null,
     input wire [`MPF_REC_LANES*`MPF_PF_ID_W-1:0] s_direct_pf_id,
     input wire [  `MPF_REC_LANES*`MPF_GEN_W-1:0] s_direct_gen,
 
@@ -135,19 +137,24 @@ module mpf_xlat (
 
   // input word
   function [CAND_W-1:0] pack_cand;
-    input [`MPF_VA_W-1:0] va;
-    input va_ok;
+    input [VPN_MSB:0] va;
+    input canon;
+    input null_page;
     input crossing;
     input [`MPF_PF_ID_W-1:0] pf_id;
     input [`MPF_CHASE_IDX_W-1:0] owner;
     input [`MPF_CHASE_GEN_W-1:0] owner_gen;
     input [`MPF_GEN_W-1:0] gen;
-    reg canon;
-    reg null_page;
     begin
-      canon = va_ok && ((&va[`MPF_VA_W-1:`MPF_CANON_MSB]) || !(|va[`MPF_VA_W-1:`MPF_CANON_MSB]));
-      null_page = !(|va[VPN_MSB:VPN_LSB]);
-      pack_cand = {gen, pf_id, owner, owner_gen, crossing, canon, null_page, va[VPN_MSB:0]};
+      pack_cand = {gen, pf_id, owner, owner_gen, crossing, canon, null_page, va};
+    end
+  endfunction
+
+  // bits 63:47 all equal
+  function canonical;
+    input [`MPF_VA_W-1:VPN_MSB] high;
+    begin
+      canonical = (&high) || !(|high);
     end
   endfunction
 
@@ -302,10 +309,11 @@ module mpf_xlat (
   wire [NOTE_COUNT_W-1:0] note_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // the load sign does not change the bytes read, and execute permission does not
-  // matter to a data prefetch.
+  // The load sign does not change the bytes read, and execute permission does not
+  // matter to a data prefetch. The high bits of a direct address are checked in the link.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] port_unused = {s_vread_funct3[2], m_tlb_rsp_x};
+  wire [`MPF_REC_LANES*(`MPF_VA_W-VPN_MSB-1)-1:0] direct_high_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar g;
@@ -332,8 +340,11 @@ module mpf_xlat (
 
   // source queues
   assign vread_word = pack_cand(
-      s_vread_va,
-      s_vread_va_ok,
+      s_vread_va[VPN_MSB:0],
+      s_vread_va_ok && canonical(
+          s_vread_va[`MPF_VA_W-1:VPN_MSB]
+      ),
+      s_vread_va[VPN_MSB:VPN_LSB] == {`MPF_VPN_W{1'b0}},
       crosses_word(
           s_vread_funct3[1:0], s_vread_va[2:0]
       ),
@@ -344,8 +355,11 @@ module mpf_xlat (
   );
 
   assign chase_word = pack_cand(
-      s_chase_va,
-      s_chase_va_ok,
+      s_chase_va[VPN_MSB:0],
+      s_chase_va_ok && canonical(
+          s_chase_va[`MPF_VA_W-1:VPN_MSB]
+      ),
+      s_chase_va[VPN_MSB:VPN_LSB] == {`MPF_VPN_W{1'b0}},
       1'b0,
       s_chase_pf_id,
       {`MPF_CHASE_IDX_W{1'b0}},
@@ -353,11 +367,15 @@ module mpf_xlat (
       s_chase_gen
   );
 
+  // the link's direct buffer sends its address checks from flops
   generate
     for (g = 0; g < `MPF_REC_LANES; g = g + 1) begin : g_direct_word
+      assign direct_high_unused[g*(`MPF_VA_W-VPN_MSB-1)+:`MPF_VA_W-VPN_MSB-1] =
+          s_direct_va[g*`MPF_VA_W+VPN_MSB+1+:`MPF_VA_W-VPN_MSB-1];
       assign direct_word[g*CAND_W+:CAND_W] = pack_cand(
-          s_direct_va[g*`MPF_VA_W+:`MPF_VA_W],
-          s_direct_va_ok[g],
+          s_direct_va[g*`MPF_VA_W+:VPN_MSB+1],
+          s_direct_va_ok[g] && s_direct_canon[g],
+          s_direct_null[g],
           1'b0,
           s_direct_pf_id[g*`MPF_PF_ID_W+:`MPF_PF_ID_W],
           {`MPF_CHASE_IDX_W{1'b0}},
@@ -368,8 +386,11 @@ module mpf_xlat (
   endgenerate
 
   assign stride_word = pack_cand(
-      s_stride_va,
-      s_stride_va_ok,
+      s_stride_va[VPN_MSB:0],
+      s_stride_va_ok && canonical(
+          s_stride_va[`MPF_VA_W-1:VPN_MSB]
+      ),
+      s_stride_va[VPN_MSB:VPN_LSB] == {`MPF_VPN_W{1'b0}},
       1'b0,
       s_stride_pf_id,
       {`MPF_CHASE_IDX_W{1'b0}},
