@@ -1,4 +1,4 @@
-UNIT_TESTS := test-unit-xlat test-unit-regs test-unit-stride test-unit-chase test-unit-dep test-unit-link test-unit-req
+UNIT_TESTS := test-unit-xlat test-unit-regs test-unit-stride test-unit-chase test-unit-dep test-unit-link test-unit-ob test-unit-req
 
 .PHONY: test-unit $(UNIT_TESTS)
 
@@ -25,3 +25,6 @@ test-unit-dep:
 
 test-unit-link:
 	$(MAKE) --no-print-directory -C dv/unit/link BUILD=$(abspath $(BUILD))/link
+
+test-unit-ob:
+	BUILD=$(abspath $(BUILD)) dv/unit/ob/run.sh

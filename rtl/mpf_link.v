@@ -181,7 +181,9 @@ module mpf_link (
   wire [ L*S*HW-1:0] ob_sel_cons_hash;
   wire [ L*S*VW-1:0] ob_sel_va;
   wire [L*(N+1)-1:0] ob_remove;
-  wire [        1:0] ob_expire;
+  wire [      L-1:0] ob_queued;
+  wire [        4:0] ob_expire;
+  wire [        1:0] ob_superseded;
 
   mpf_link_ob #(
       .SEQ_W(SEQ_W)
@@ -198,6 +200,7 @@ module mpf_link (
       .stg_seq       (r_seq_reg),
       .look_hash     (r_hash_reg),
       .look_has      (look_has),
+      .look_queued   (ob_queued),
       .op_valid      (ob_op_valid),
       .op_current    (ob_op_current),
       .op_hash       (ob_op_hash),
@@ -210,7 +213,8 @@ module mpf_link (
       .sel_cons_hash (ob_sel_cons_hash),
       .sel_va        (ob_sel_va),
       .remove        (ob_remove),
-      .expire_count  (ob_expire)
+      .expire_count  (ob_expire),
+      .superseded    (ob_superseded)
   );
 
   // producer test: a valid entry or observations waiting for it
@@ -287,6 +291,8 @@ module mpf_link (
       end
     end
   end
+
+  assign ob_queued = q_push_accept[0] | q_push_accept[1];
 
   // verdicts follow their record into the queue, two cycles after it
   reg [L-1:0] vdest_valid_reg;
@@ -600,20 +606,28 @@ module mpf_link (
       .out  (stale_out)
   );
 
-  // the expiry count is registered to keep the buffer's insertion logic off the output
-  reg [1:0] expire_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      expire_reg <= 2'd0;
-    end else begin
-      expire_reg <= ob_expire;
-    end
-  end
+  wire [CW-1:0] expire_out;
+  wire [CW-1:0] superseded_out;
+
+  mpf_link_count u_cnt_expire (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inc  ({3'd0, ob_expire}),
+      .out  (expire_out)
+  );
+
+  mpf_link_count u_cnt_superseded (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inc  ({6'd0, ob_superseded}),
+      .out  (superseded_out)
+  );
 
   reg [`MPF_NUM_CNT*CW-1:0] cnt_inc;
   always @(*) begin
     cnt_inc = {(`MPF_NUM_CNT * CW) {1'b0}};
-    cnt_inc[`MPF_CNT_DROP_OB_EXPIRE*CW+:CW] = {1'b0, expire_reg};
+    cnt_inc[`MPF_CNT_DROP_OB_EXPIRE*CW+:CW] = expire_out;
+    cnt_inc[`MPF_CNT_OB_SUPERSEDED*CW+:CW] = superseded_out;
     cnt_inc[`MPF_CNT_DROP_OB_PURGE*CW+:CW] = purge_out;
     cnt_inc[`MPF_CNT_DROP_LINK_QUEUE*CW+:CW] = {1'b0, queue_drops};
     cnt_inc[`MPF_CNT_OBS_RECOGNIZED*CW+:CW] = recognized_out;

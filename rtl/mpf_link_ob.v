@@ -19,6 +19,7 @@ module mpf_link_ob #(
     // producer test for the records of the same group
     input  wire [`MPF_REC_LANES*`MPF_HASH_W-1:0] look_hash,
     output wire [            `MPF_REC_LANES-1:0] look_has,
+    input  wire [            `MPF_REC_LANES-1:0] look_queued,
 
     // selection for the op in each bank's second stage
     input  wire [                             `MPF_REC_LANES-1:0] op_valid,
@@ -36,7 +37,8 @@ module mpf_link_ob #(
     // entries used or purged by the ops
     input wire [`MPF_REC_LANES*(`MPF_OB_ENTRIES+1)-1:0] remove,
 
-    output wire [1:0] expire_count
+    output wire [4:0] expire_count,
+    output wire [1:0] superseded
 );
 
   localparam integer N = `MPF_OB_ENTRIES;
@@ -46,6 +48,7 @@ module mpf_link_ob #(
   localparam integer HW = `MPF_HASH_W;
   localparam integer TW = `MPF_STAMP_W;
   localparam integer VW = `MPF_VA_W;
+  localparam integer QW = 6;
 
   reg [    N-1:0] valid_reg;
   reg [    N-1:0] old_reg;
@@ -58,21 +61,28 @@ module mpf_link_ob #(
   reg [    N-1:0] lane_reg;
   // row i has bit j set when entry i is older than entry j
   reg [    N-1:0] older_reg     [0:N-1];
+  reg [   QW-1:0] queued_reg    [0:N-1];
 
 
   // producer test
+  reg [    N-1:0] look_hit      [0:L-1];
   reg [    L-1:0] look_has_c;
-  always @(*) begin : p_look_has_c
+  always @(*) begin : p_look_hit
     integer i;
     integer b;
 
     for (b = 0; b < L; b = b + 1) begin
-      look_has_c[b] = 1'b0;
       for (i = 0; i < N; i = i + 1) begin
-        if (valid_reg[i] && !stale_reg[i] && prod_hash_reg[i] == look_hash[b*HW+:HW]) begin
-          look_has_c[b] = 1'b1;
-        end
+        look_hit[b][i] = valid_reg[i] && !stale_reg[i] && prod_hash_reg[i] == look_hash[b*HW+:HW];
       end
+    end
+  end
+
+  always @(*) begin : p_look_has_c
+    integer b;
+
+    for (b = 0; b < L; b = b + 1) begin
+      look_has_c[b] = look_hit[b] != {N{1'b0}};
     end
     if (stg_valid[0] && stg_prod_hash[0+:HW] == look_hash[HW+:HW]) begin
       look_has_c[1] = 1'b1;
@@ -159,25 +169,40 @@ module mpf_link_ob #(
   assign sel_cons_hash = sel_cons_c;
   assign sel_va = sel_va_c;
 
-  // insertion: replace, free entry, or expire the oldest
+  // insertion in lane order: replace, take the place of the instance's
+  // oldest, take a free entry, or expire the oldest
   reg [N-1:0] kept;
   reg [L-1:0] insert;
-  reg [L-1:0] replace;
+  reg [N-1:0] older_than[0:N-1];
+  reg [N-1:0] same_instance[0:L-1];
+  reg [N-1:0] instance_kept[0:L-1];
   reg [N-1:0] replace_hit[0:L-1];
-  reg [N-1:0] spare;
+  reg [N-1:0] instance_oldest[0:L-1];
+  reg [N-1:0] instance_second;
+  reg [4:0] instance_count[0:L-1];
+  reg [4:0] instance_older;
+  reg [4:0] older_count;
   reg [N-1:0] oldest;
   reg [N-1:0] second;
-  reg [N-1:0] first_free;
-  reg [N-1:0] second_free;
-  reg [N-1:0] target[0:L-1];
-  reg [L-1:0] evict;
-  reg [L-1:0] expire;
-  reg [4:0] older_count;
   reg [N-1:0] free;
   reg [N-1:0] rest;
   reg [N-1:0] below;
-  reg [1:0] need;
+  reg [N-1:0] first_free;
+  reg [N-1:0] second_free;
   reg [1:0] free_seen;
+  reg lanes_same;
+  reg [L-1:0] replace;
+  reg [L-1:0] supersede;
+  reg [L-1:0] take_free;
+  reg [L-1:0] evict;
+  reg [N-1:0] target[0:L-1];
+  reg lost_oldest;
+  reg lost_own;
+  reg lost_own_oldest;
+  reg lost_replace;
+  reg grows;
+  reg full_after;
+  reg free_left;
 
   always @(*) begin : p_kept
     integer i;
@@ -187,40 +212,54 @@ module mpf_link_ob #(
     kept = valid_reg & ~remove[0+:N] & ~remove[C+:N];
     insert[0] = stg_valid[0] && !remove[N] && !remove[C+N];
     insert[1] = stg_valid[1];
+    lanes_same = stg_prod_hash[0+:HW] == stg_prod_hash[HW+:HW] &&
+        stg_prod_stamp[0+:TW] == stg_prod_stamp[TW+:TW];
 
-    // a younger same-group observation of the same instance and consumer wins
-    if (insert[1] && stg_prod_hash[0+:HW] == stg_prod_hash[HW+:HW] &&
-        stg_prod_stamp[0+:TW] == stg_prod_stamp[TW+:TW] &&
-        stg_cons_hash[0+:HW] == stg_cons_hash[HW+:HW]) begin
+    // the younger lane replaces an older one of its instance and consumer,
+    // which takes the same places as writing both in lane order
+    if (insert[1] && lanes_same && stg_cons_hash[0+:HW] == stg_cons_hash[HW+:HW]) begin
       insert[0] = 1'b0;
     end
 
+    for (i = 0; i < N; i = i + 1) begin
+      for (j = 0; j < N; j = j + 1) begin
+        older_than[i][j] = older_reg[j][i];
+      end
+    end
+
+    // instance sets; stale entries belong to no live instance
     for (b = 0; b < L; b = b + 1) begin
       for (i = 0; i < N; i = i + 1) begin
-        replace_hit[b][i] = kept[i] && !stale_reg[i] && prod_hash_reg[i] == stg_prod_hash[b*HW+:HW] &&
-            prod_stamp_reg[i] == stg_prod_stamp[b*TW+:TW] &&
-            cons_hash_reg[i] == stg_cons_hash[b*HW+:HW];
+        same_instance[b][i] = valid_reg[i] && !stale_reg[i] &&
+            prod_hash_reg[i] == stg_prod_hash[b*HW+:HW] &&
+            prod_stamp_reg[i] == stg_prod_stamp[b*TW+:TW];
+        replace_hit[b][i] = same_instance[b][i] && cons_hash_reg[i] == stg_cons_hash[b*HW+:HW];
       end
-      replace[b] = insert[b] && (replace_hit[b] != {N{1'b0}});
-    end
-
-    // expiry candidates exclude entries being replaced
-    spare = kept;
-    for (b = 0; b < L; b = b + 1) begin
-      if (replace[b]) begin
-        spare = spare & ~replace_hit[b];
+      instance_kept[b] = same_instance[b] & kept;
+      replace_hit[b] = replace_hit[b] & kept;
+      instance_count[b] = 5'd0;
+      for (i = 0; i < N; i = i + 1) begin
+        instance_count[b] = instance_count[b] + {4'd0, instance_kept[b][i]};
       end
     end
 
-    // counts and prefix ors rather than running counters, to keep the
-    // insertion short behind the removals of the banks
+    // oldest entries by popcounts of the older ones in each set
+    instance_second = {N{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
       older_count = 5'd0;
       for (j = 0; j < N; j = j + 1) begin
-        older_count = older_count + {4'd0, spare[j] && older_reg[j][i]};
+        older_count = older_count + {4'd0, kept[j] && older_than[i][j]};
       end
-      oldest[i] = spare[i] && older_count == 5'd0;
-      second[i] = spare[i] && older_count == 5'd1;
+      oldest[i] = kept[i] && older_count == 5'd0;
+      second[i] = kept[i] && older_count == 5'd1;
+      instance_oldest[0][i] = instance_kept[0][i] &&
+          (instance_kept[0] & older_than[i]) == {N{1'b0}};
+      instance_older = 5'd0;
+      for (j = 0; j < N; j = j + 1) begin
+        instance_older = instance_older + {4'd0, instance_kept[1][j] && older_than[i][j]};
+      end
+      instance_oldest[1][i] = instance_kept[1][i] && instance_older == 5'd0;
+      instance_second[i] = instance_kept[1][i] && instance_older == 5'd1;
     end
 
     free = ~kept;
@@ -241,47 +280,87 @@ module mpf_link_ob #(
     end
     free_seen = (free == {N{1'b0}}) ? 2'd0 : (rest == {N{1'b0}}) ? 2'd1 : 2'd2;
 
-    // new entries take free entries first, then the oldest ones
-    need = 2'd0;
-    evict = {L{1'b0}};
+    // lane 0
+    replace[0] = insert[0] && replace_hit[0] != {N{1'b0}};
+    supersede[0] = insert[0] && !replace[0] && instance_count[0] >= 5'd4;
+    take_free[0] = insert[0] && !replace[0] && !supersede[0] && free_seen != 2'd0;
+    evict[0] = insert[0] && !replace[0] && !supersede[0] && free_seen == 2'd0;
+    target[0] = ({N{replace[0]}} & replace_hit[0]) | ({N{supersede[0]}} & instance_oldest[0]) |
+        ({N{take_free[0]}} & first_free) | ({N{evict[0]}} & oldest);
+
+    // lane 1 sees the buffer after lane 0, whose victim is told apart by
+    // flags from the same counts rather than by its target, to keep the two
+    // lanes side by side
+    lost_oldest = evict[0] || (replace[0] && (replace_hit[0] & oldest) != {N{1'b0}}) ||
+        (supersede[0] && (instance_kept[0] & oldest) != {N{1'b0}});
+    lost_own = (lanes_same && (replace[0] || supersede[0])) ||
+        (evict[0] && (instance_kept[1] & oldest) != {N{1'b0}});
+    lost_own_oldest = (lanes_same && (supersede[0] ||
+        (replace[0] && (replace_hit[0] & instance_oldest[1]) != {N{1'b0}}))) ||
+        (evict[0] && (instance_kept[1] & oldest) != {N{1'b0}});
+    lost_replace = (lanes_same && supersede[0] &&
+        (replace_hit[1] & instance_oldest[1]) != {N{1'b0}}) ||
+        (evict[0] && (replace_hit[1] & oldest) != {N{1'b0}});
+    grows = insert[0] && lanes_same;
+    full_after = (instance_count[1] >= 5'd4 && !(lost_own && !grows)) ||
+        (instance_count[1] == 5'd3 && grows && !lost_own);
+    free_left = take_free[0] ? free_seen == 2'd2 : free_seen != 2'd0;
+
+    replace[1] = insert[1] && replace_hit[1] != {N{1'b0}} && !lost_replace;
+    supersede[1] = insert[1] && !replace[1] && full_after;
+    take_free[1] = insert[1] && !replace[1] && !supersede[1] && free_left;
+    evict[1] = insert[1] && !replace[1] && !supersede[1] && !free_left;
+    target[1] = ({N{replace[1]}} & replace_hit[1]) |
+        ({N{supersede[1]}} & (lost_own_oldest ? instance_second : instance_oldest[1])) |
+        ({N{take_free[1]}} & (take_free[0] ? second_free : first_free)) |
+        ({N{evict[1]}} & (lost_oldest ? second : oldest));
+  end
+
+  // ops that will see each entry, counted from their push until their
+  // second stage, so that a stale entry lost before its op runs is counted
+  reg [N-1:0] seen;
+  reg [N-1:0] awaited;
+  always @(*) begin : p_awaited
+    integer i;
+    integer b;
+
+    seen = {N{1'b0}};
     for (b = 0; b < L; b = b + 1) begin
-      target[b] = {N{1'b0}};
-      if (replace[b]) begin
-        target[b] = replace_hit[b];
-      end else if (insert[b]) begin
-        if (need == 2'd0) begin
-          if (free_seen != 2'd0) begin
-            target[b] = first_free;
-          end else begin
-            target[b] = oldest;
-            evict[b]  = 1'b1;
-          end
-        end else begin
-          if (free_seen == 2'd2) begin
-            target[b] = second_free;
-          end else if (free_seen == 2'd1) begin
-            target[b] = oldest;
-            evict[b]  = 1'b1;
-          end else begin
-            target[b] = second;
-            evict[b]  = 1'b1;
-          end
-        end
-        need = need + 2'd1;
+      if (!op_group[b]) begin
+        seen = seen | cand_c[b*C+:N];
       end
+    end
+    for (i = 0; i < N; i = i + 1) begin
+      awaited[i] = queued_reg[i] != {QW{1'b0}} &&
+          !(queued_reg[i] == {{(QW - 1) {1'b0}}, 1'b1} && seen[i]);
     end
   end
 
-  // a stale entry gives way without a count, since the switch has already dropped it
+  // counts: an expired live entry, and a stale one that its op still waits for
+  reg [L-1:0] expire;
+  reg [N-1:0] freed;
+  reg [  4:0] expire_sum;
   always @(*) begin : p_expire
+    integer i;
     integer b;
 
     for (b = 0; b < L; b = b + 1) begin
-      expire[b] = evict[b] && ((target[b] & stale_reg) == {N{1'b0}});
+      expire[b] = evict[b] && (target[b] & (~stale_reg | awaited)) != {N{1'b0}};
+    end
+    freed = {N{1'b0}};
+    if (ctx_switch) begin
+      for (i = 0; i < N; i = i + 1) begin
+        freed[i] = kept[i] && stale_reg[i] && !target[0][i] && !target[1][i] && awaited[i];
+      end
+    end
+    expire_sum = {4'd0, expire[0]} + {4'd0, expire[1]};
+    for (i = 0; i < N; i = i + 1) begin
+      expire_sum = expire_sum + {4'd0, freed[i]};
     end
   end
 
-  assign expire_count = {1'b0, expire[0]} + {1'b0, expire[1]};
+  assign expire_count = expire_sum;
+  assign superseded   = {1'b0, supersede[0]} + {1'b0, supersede[1]};
 
   // flat copy of the age order
   // verilator lint_off UNUSEDSIGNAL // read only by the bound checker
@@ -297,9 +376,11 @@ module mpf_link_ob #(
 
   // state update
   reg [N-1:0] valid_next;
-  reg [N-1:0] older_next [0:N-1];
+  reg [N-1:0] older_next[0:N-1];
   reg [N-1:0] old_next;
   reg [N-1:0] stale_next;
+  reg [QW-1:0] queued_next[0:N-1];
+  reg first_seen;
 
   always @(*) begin : p_insert
     integer i;
@@ -312,7 +393,16 @@ module mpf_link_ob #(
     stale_next = stale_reg;
     for (i = 0; i < N; i = i + 1) begin
       older_next[i] = older_reg[i];
+      queued_next[i] = queued_reg[i] + {{(QW - 1) {1'b0}}, look_queued[0] && look_hit[0][i]} +
+          {{(QW - 1) {1'b0}}, look_queued[1] && look_hit[1][i]} -
+          {{(QW - 1) {1'b0}}, seen[i]};
+      if (!kept[i]) begin
+        queued_next[i] = {QW{1'b0}};
+      end
     end
+
+    // a younger lane's op queued beside the group sees the older lane's observation
+    first_seen = look_queued[1] && stg_prod_hash[0+:HW] == look_hash[HW+:HW];
 
     // quarter roll of the sequence counter ages the oldest quarter
     if (seq[SEQ_W-3:0] == {(SEQ_W - 2) {1'b1}}) begin
@@ -326,9 +416,10 @@ module mpf_link_ob #(
     for (b = 0; b < L; b = b + 1) begin
       for (i = 0; i < N; i = i + 1) begin
         if (target[b][i]) begin
-          valid_next[i] = 1'b1;
-          old_next[i]   = 1'b0;
-          stale_next[i] = 1'b0;
+          valid_next[i]  = 1'b1;
+          old_next[i]    = 1'b0;
+          stale_next[i]  = 1'b0;
+          queued_next[i] = {{(QW - 1) {1'b0}}, b == 0 && first_seen};
           older_next[i] = {N{1'b0}};
           for (j = 0; j < N; j = j + 1) begin
             if (j != i) begin
@@ -338,10 +429,28 @@ module mpf_link_ob #(
         end
       end
     end
+
+    for (i = 0; i < N; i = i + 1) begin
+      if (ctx_switch && stale_next[i]) begin
+        queued_next[i] = {QW{1'b0}};
+      end
+    end
   end
 
   // a switch frees the entries that an earlier switch left stale and marks the
   // rest stale, so that ops of the old generation can still drain against them
+  always @(posedge clk) begin : p_queued
+    integer entry;
+
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      if (!rst_n) begin
+        queued_reg[entry] <= {QW{1'b0}};
+      end else begin
+        queued_reg[entry] <= queued_next[entry];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {N{1'b0}};

@@ -6,3 +6,4 @@ rtl/sva/mpf_regs_checker.sv
 rtl/sva/mpf_req_checker.sv
 rtl/sva/mpf_stride_checker.sv
 rtl/sva/mpf_xlat_checker.sv
+rtl/sva/mpf_link_ob_checker.sv
