@@ -6,8 +6,10 @@ the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second review of the plan added the cases
 marked R2, a review of the rewritten chain tracker and stride table the
 cases marked R3, and a review of the link ops that drain across a context
-switch the cases marked R4. Each row gives the failing case, its severity, the fix now in the
-specification, and the test or run that covers it. Tests are named by make
+switch the cases marked R4. A review of the limit of four observations per
+producer instance added the cases marked R5. Each row gives the failing case,
+its severity, the fix now in the specification, and the test or run that
+covers it. Tests are named by make
 target and test name (``make test-top-<name>`` runs one top-level test).
 
 .. list-table::
@@ -249,9 +251,12 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - A stale observation gives way to new ones while its producer op is
        still queued, and no counter records the loss.
      - low
-     - Open. A stale entry that gives way, or that the next switch frees,
-       should count as ``DROP_OB_EXPIRE`` (``known_issues.rst``).
-     - none yet
+     - Each OB entry counts the queued ops that will see it. A stale entry
+       that gives way, or that the next switch frees, while its count is not
+       zero counts as ``DROP_OB_EXPIRE`` (``link.rst``, Observation buffer).
+     - ``test-unit-ob`` (cases ``switch_give_way``, ``switch_free``);
+       ``a_ob_queued_counted``, ``a_ob_queued_bound`` of
+       ``mpf_link_ob_checker``
    * - R4-3
      - A self-observation of an op that misses its tag is neither applied
        nor counted.
@@ -285,4 +290,69 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - medium
      - None needed. The stale allocation is dropped before the pick, so the
        live one takes the entry.
+     - none yet
+   * - R5-1
+     - An instance holds three entries and both lanes of a group observe it.
+       Tested against the registered buffer, each lane finds three and takes
+       a free entry, so the instance holds five and the extra entry can push
+       out an observation of another producer.
+     - medium
+     - Lane 1 sees the buffer as lane 0 left it, so lane 0's new entry
+       counts toward lane 1's instance and lane 1 supersedes.
+     - ``test-unit-ob`` (case ``two_lanes``); ``a_ob_instance_limit``
+   * - R5-2
+     - A fifth observation of an instance arrives while the buffer is full.
+       If the full test came first, it would expire the oldest entry, an
+       observation of another producer, and leave five entries of the
+       instance.
+     - medium
+     - The instance limit is tested before the free and full tests, so the
+       fifth takes the place of its instance's oldest entry and nothing
+       expires.
+     - ``test-unit-ob`` (case ``fifth_full``)
+   * - R5-3
+     - A bypassed op of ``P`` frees ``P``'s four entries in the cycle that
+       ``P``'s next observation is written. Counted on the registered
+       entries, the instance would look full, and an entry that the op has
+       just applied would be counted as superseded.
+     - low
+     - The instance is counted on the entries that remain after the
+       removals of both banks, as for expiry.
+     - ``test-unit-ob`` (case ``freed_same_cycle``)
+   * - R5-4
+     - The oldest entry has the instance and consumer of lane 1's
+       observation while the buffer is full and lane 0 needs an entry. The
+       earlier RTL kept lane 1's replacement out of lane 0's expiry and
+       expired the next entry instead, one expiry where lane order and the
+       model give two. The same holds when lane 0 supersedes that entry.
+     - low
+     - Lane 0 decides on the buffer alone. When it takes lane 1's
+       replacement entry, lane 1 is written as a new observation.
+     - ``test-unit-ob`` (cases ``replace_lost``, ``random``)
+   * - R5-5
+     - A switch comes in the cycle that an old observation of ``P`` is
+       written, and later a new observation carries ``P``'s hash and a stamp
+       equal to that of four stale entries. Counted with them, it would
+       supersede an entry that an old op still drains against.
+     - low
+     - A stale entry belongs to no instance. It is never replaced or
+       superseded and only gives way as the oldest entry.
+     - ``test-unit-ob`` (case ``switch_give_way``)
+   * - R5-6
+     - Whether an op will apply or purge a stale entry is known only at its
+       tag check, after the entry may have given way, so "the op that would
+       apply or purge it" could not be built.
+     - low
+     - ``interface.rst`` counts the loss while an op of the producer, made
+       after the observation and before the switch, is in its bank queue or
+       table read, whether or not its tag will match.
+     - ``test-unit-ob`` (case ``switch_free``)
+   * - R5-7
+     - An op of ``P`` waits in its bank queue when a fifth observation of the
+       instance it will apply is written. The fifth is younger than the op,
+       so the op would have applied the superseded entry, and the loss is
+       counted as ``OB_SUPERSEDED`` rather than as a training drop. The
+       model runs each op in its own group and sees no supersession here.
+     - low
+     - Open (``known_issues.rst``, Observation buffer timing in the model).
      - none yet

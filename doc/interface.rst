@@ -436,21 +436,24 @@ observation expires (``DROP_OB_EXPIRE``). Each bank has a 32-entry op queue
 (``DROP_LINK_QUEUE`` when full).
 
 Observations are also lost around a context switch. A stale observation (one
-written before the switch) that gives way to a new one, or that a later
-switch frees, while the op that would apply or purge it is still queued,
-counts as ``DROP_OB_EXPIRE``. A self-observation carried by an op whose tag
+written before the switch) belongs to no producer instance after it. A stale
+observation that gives way to a new one, or that a later switch frees, counts
+as ``DROP_OB_EXPIRE`` while an op of its producer, made after it and before
+the switch, is still in its bank queue or in its table read, whether or not
+that op's tag will match. A self-observation carried by an op whose tag
 misses, so that the op allocates or skips the entry, counts as
 ``DROP_OB_PURGE``.
 
-Expiry follows the cycles of the link pipeline, not a strict record order.
-Let cycle 0 be the cycle in which a retire group is valid on ``s_ret``. Its
-observations are written at the end of cycle 2, after the ops whose table
-read came in cycle 1 have freed the observations they apply or purge. Those
-ops are the queued ops at the head of their bank queues and, in a bank with
-no queued op and no push pending, the oldest integer record of the bank in
-the group. So an op can free room for the observations of its own group,
-those of older lanes included, while an op that waits in its queue frees its
-observations only when it runs (``link.rst``, Observation buffer).
+Expiry and supersession follow the cycles of the link pipeline, not a strict
+record order. Let cycle 0 be the cycle in which a retire group is valid on
+``s_ret``. Its observations are written at the end of cycle 2, after the ops
+whose table read came in cycle 1 have freed the observations they apply or
+purge. Those ops are the queued ops at the head of their bank queues and, in
+a bank with no queued op and no push pending, the oldest integer record of
+the bank in the group. So an op can free room for the observations of its
+own group, those of older lanes included, while an op that waits in its
+queue frees its observations only when it runs (``link.rst``, Observation
+buffer).
 
 An op on a matching entry applies the observations whose producer stamp equals
 the entry's last-value stamp, pairing each consumer address with the value of

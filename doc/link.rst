@@ -117,15 +117,33 @@ Observation buffer
 ~~~~~~~~~~~~~~~~~~
 
 An OB entry holds the producer hash and stamp, the consumer hash and address,
-and the retire group and lane that made it. Entries are kept in program order.
-An observation with the same producer hash, producer stamp and consumer hash
-as a live entry replaces it and becomes the youngest. When no entry is free,
-the oldest one expires (``DROP_OB_EXPIRE``).
+the retire group and lane that made it, and a count of the queued ops that
+will see it. Entries are kept in program order. Entries with the same
+producer hash and stamp belong to one producer instance. An observation is
+written by the first of these rules that applies:
+
+#. An observation with the same producer hash, producer stamp and consumer
+   hash as a live entry replaces it and becomes the youngest.
+#. When four live entries already belong to its instance, it takes the place
+   of the oldest of them, which is counted as ``OB_SUPERSEDED``. An op applies
+   at most four observations, so a fifth one of an instance could never be
+   applied, and it is not a training drop.
+#. It takes a free entry.
+#. It takes the place of the oldest entry, which expires
+   (``DROP_OB_EXPIRE``).
+
+The two observations of a retire group are written in lane order. Lane 1 sees
+the buffer as lane 0 left it, so lane 0's new entry counts toward lane 1's
+instance, and an entry that lane 0 replaced, superseded or expired is no
+longer there for lane 1. When both lanes have the same instance and consumer,
+only lane 1 is written, which leaves the same entries and counts as writing
+lane 0 and then replacing it.
 
 The observations of a retire group are written at the end of the group's
 cycle 2, and entries used or purged by an op are freed at the end of the op's
-cycle 2, before the writes of that cycle. Expiry is decided by the writes, so
-the order of the two matters only when the buffer is full:
+cycle 2, before the writes of that cycle. Supersession and expiry are decided
+by the writes, so the order of the two matters when an instance already has
+four entries or the buffer is full:
 
 * A bypassed op has its cycle 2 together with its own group. It frees its
   entries before the group's observations are written, including those of
@@ -149,9 +167,47 @@ A context switch marks every entry stale, including those written in the
 switch cycle by the records of the old generation. A stale entry is seen only
 by ops of an old generation, so the ops that drain across the switch apply
 and purge their observations as before, while ops of the new generation and
-the producer test of new records ignore it. A stale entry is never replaced,
-gives way without a count when an observation needs its place (stale entries
-are always the oldest), and is freed at the next switch.
+the producer test of new records ignore it. A stale entry belongs to no
+instance, so it is never replaced or superseded. It gives way when an
+observation needs its place (stale entries are always the oldest), and it is
+freed at the next switch.
+
+The op count of an entry is raised for each record pushed into a bank queue
+that will see the entry: a record of the entry's producer hash pushed while
+the entry is live and not stale, and a lane 1 record pushed in the cycle its
+group's lane 0 observation is written. It is lowered when such an op reaches
+its second stage, whether or not its tag matches. A stale entry that gives
+way, or that a switch frees, while its count is not zero is counted as
+``DROP_OB_EXPIRE``, because an op of the old generation would have found it.
+A stale entry with a count of zero goes without a count, since only ops of
+the new generation remain for its producer and they cannot see it. The count
+never exceeds 33, the depth of a bank queue and the table read.
+
+.. list-table:: OB counts
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Counter
+     - Counted
+   * - ``OB_SUPERSEDED``
+     - Entry whose place a fifth observation of its instance took (up to 2
+       per cycle)
+   * - ``DROP_OB_EXPIRE``
+     - Live entry expired from a full OB, and stale entry that gave way or
+       was freed by a switch while its op count was not zero (up to 16 per
+       cycle, carried over)
+
+The write logic of both lanes runs in the write cycle, on the registered
+entries, the staged observations and the removals of the two banks. Each
+entry's rank among the live entries, and among the live entries of each
+lane's instance, is a popcount of the older entries of that set, so the
+oldest and second oldest entries of every set are known at once, as are the
+instance sizes. Lane 1 chooses among these from flags of lane 0's decision
+rather than from lane 0's entry vector, so the two lanes are decided side by
+side. The op counts are updated from the producer test compare and from the
+candidate vectors of the second stage, and they feed only the counts, so
+neither the observation selection of the banks nor the write logic waits on
+them.
 
 Op rules
 ~~~~~~~~
