@@ -472,6 +472,23 @@ module tb_ob;
     step();
     expect_counts("switch without ops", 2, 0);
     finish_case("switch_free");
+
+    // the last waiting op reaches its second stage, misses, and its entry gives way in that cycle
+    reset_unit();
+    fill(P, 10'd7, 2, 16'h200);
+    look_hash[0+:HW] = P;
+    look_queued[0] = 1'b1;
+    ctx_switch = 1'b1;
+    step();
+    fill(Q, 10'd1, 14, 16'h100, 1'b1);
+    expect_counts("buffer full", 0, 0);
+    stage(0, make_obs(R, 10'd20, 16'h300));
+    op(0, P, 1'b0, 1'b1, 1'b0);
+    step();
+    expect_counts("op in its second stage", 0, 0);
+    fill(R, 10'd21, 1, 16'h301);
+    expect_counts("op gone", 0, 0);
+    finish_case("switch_last_op");
   endtask
 
   // random groups and ops against the list model, without switches
