@@ -143,12 +143,15 @@ Design
        are neither applied nor counted (review cases R4-2 and R4-3,
        ``design_review.rst``). Neither loses a candidate that was already
        formed, but the link trains on fewer observations.
-   * - Joined value read can wait on other owners
-     - Words of the read table go to waiting owners first and then by the
-       lowest owner index, so under back-to-back answers for other lines a
-       chase entry that joined an outstanding read can wait until its
-       256-cycle timeout. ``req.rst`` states no bound for this wait. Found by
-       reasoning during the read-table proofs, not probed.
+   * - Delivery bound of joined value reads not proved
+     - Words and notices of the read table are picked round robin, so every
+       waiter, owner or joined, gets its word or notice within 34 cycles of
+       the answer (``req.rst``, Delivery). The bound is checked by the
+       assertions ``a_word_within_entries`` and ``a_note_within_entries`` in
+       the unit and top-level simulations and by the ``join_starve`` case
+       of ``test-unit-req``, where the earlier owners-first pick held the
+       joined word for 103 cycles. No formal proof covers it, because the
+       read-table progress proof is bounded at 8 cycles.
 
 Verification
 ------------

@@ -128,10 +128,36 @@ Delivery
 --------
 
 Words leave on ``m_word`` and notices on ``m_rnote``, at most one of each per
-cycle, one cycle after the waiter is picked. Owners of a read are picked
-before waiters that joined it, and the lowest chase index goes first within
-each group. The word is bits ``[64*VA[5:3] +: 64]`` of the buffered line, and
-``mpf_chase`` applies the load size and sign.
+cycle, one cycle after the waiter is picked. Words and notices have a
+round-robin pointer each. The waiter picked is the first one with a word (or
+notice) at or after the pointer, counting up and wrapping, and the pointer
+then moves to the entry after it. A waiter that owns its read and one that
+joined it are treated alike. The word is bits ``[64*VA[5:3] +: 64]`` of the
+buffered line, and ``mpf_chase`` applies the load size and sign.
+
+A pick is made in every cycle in which a waiter has a word, so at most
+``MPF_CHASE_ENTRIES - 1`` (31) other words are picked before a given waiter.
+This gives the delivery bound below, which holds under any traffic on the
+request, local-read and answer ports. A context switch clears the waiters
+instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - From
+     - Word or notice on ``m_word`` or ``m_rnote`` at the latest in
+   * - Cycle N of the answer on ``m_l2_rsp``, for every waiter of the read,
+       owner or joined
+     - Cycle N + 34 (``MPF_CHASE_ENTRIES`` + 2)
+   * - Cycle N of a lookup on ``s_xreq`` or ``s_lread`` that hits the value
+       buffer or is dropped
+     - Cycle N + 34
+   * - First cycle with the waiter in word or notice delivery
+     - 32 cycles later
+
+The two extra cycles are the pending-update register and the output register.
+The bound is 18 cycles at the ``MPF_SMALL`` size of 16 chase entries.
 
 Every value read accepted on ``s_xreq`` and every local read of the current
 generation gets exactly one word or one notice, unless a context switch clears
@@ -232,8 +258,9 @@ shows ``m_l2_req_valid`` in the next cycle unless a flush line withdraws it,
 that no line enters
 the queue twice within a 64-request window (kept by the checker itself), that
 nothing of an older context or TLB generation enters the queue, that no two
-live read-table entries share a line and that a live read has at most one
-owner.
+live read-table entries share a line, and that no waiter keeps a word or a
+notice for ``MPF_CHASE_ENTRIES`` cycles without being picked
+(``a_word_within_entries``, ``a_note_within_entries``).
 
 Unit test
 ---------
@@ -268,6 +295,12 @@ counter totals are in the stated range.
    * - ``join_on_answer``
      - A read joins a line in the cycle of its answer, once with a good answer
        and once with an error answer
+   * - ``join_starve``
+     - 120 value reads, one a cycle, answered 12 cycles later, so answers for
+       other lines come one a cycle. Entry 31 joins the read of entry 30
+       with a local read, and its word must leave within 34 cycles of the
+       answer. The word is compared with the reference in every cycle, and
+       at least one other word must leave while entry 31 waits.
    * - ``withdraw``
      - Output queue full with the L2 not ready, withdrawn by a context
        switch, by a TLB flush and by translation turned off

@@ -131,7 +131,8 @@ module mpf_req (
 
   // waiters
   reg [1:0] wait_state_reg[0:OWNERS-1];
-  reg [OWNERS-1:0] wait_owner_reg;
+  reg [OWNER_W-1:0] word_ptr_reg;
+  reg [OWNER_W-1:0] note_ptr_reg;
   reg [ORT_W-1:0] wait_ort_reg[0:OWNERS-1];
   reg [VBUF_W-1:0] wait_vbuf_reg[0:OWNERS-1];
   reg [2:0] wait_word_reg[0:OWNERS-1];
@@ -144,7 +145,6 @@ module mpf_req (
   reg [OWNER_W-1:0] join_owner_reg;
   reg [`MPF_CHASE_GEN_W-1:0] join_gen_reg;
   reg [2:0] join_word_reg;
-  reg join_first_reg;
   reg [1:0] join_state_reg;
   reg [VBUF_W-1:0] join_slot_reg;
   reg [ORT_W-1:0] join_ort_reg;
@@ -336,14 +336,13 @@ module mpf_req (
   wire [`MPF_NOTE_W-1:0] rsp_reason = m_l2_rsp_error ? `MPF_NOTE_L2_ERR : `MPF_NOTE_OTHER;
   wire rsp_full = ~m_l2_rsp_error;
 
-  // delivery, chain owners first
-  wire [OWNERS-1:0] word_owner_pending = word_pending & wait_owner_reg;
+  // delivery, round robin from the entry after the last one served
+  wire [OWNERS-1:0] word_from_ptr = word_pending & ({OWNERS{1'b1}} << word_ptr_reg);
+  wire [OWNERS-1:0] note_from_ptr = note_pending & ({OWNERS{1'b1}} << note_ptr_reg);
   wire word_send = (|word_pending) & ~ctx_switch;
   wire note_send = (|note_pending) & ~ctx_switch;
-  wire [OWNERS-1:0] word_pick_onehot = lowest(
-      (|word_owner_pending) ? word_owner_pending : word_pending
-  );
-  wire [OWNERS-1:0] note_pick_onehot = lowest(note_pending);
+  wire [OWNERS-1:0] word_pick_onehot = lowest((|word_from_ptr) ? word_from_ptr : word_pending);
+  wire [OWNERS-1:0] note_pick_onehot = lowest((|note_from_ptr) ? note_from_ptr : note_pending);
   wire [OWNER_W-1:0] word_pick = encode(word_pick_onehot);
   wire [OWNER_W-1:0] note_pick = encode(note_pick_onehot);
 
@@ -458,7 +457,6 @@ module mpf_req (
     join_owner_reg    <= s_xreq_owner;
     join_gen_reg      <= s_xreq_owner_gen;
     join_word_reg     <= s_xreq_word;
-    join_first_reg    <= read_issue;
     join_slot_reg     <= xreq_vbuf_index;
     join_ort_reg      <= read_issue ? ort_alloc_index : xreq_ort_index;
     join_reason_reg   <= read_dup ? `MPF_NOTE_DUP : `MPF_NOTE_OTHER;
@@ -496,7 +494,6 @@ module mpf_req (
       if (!rst_n || ctx_switch) begin
         wait_state_reg[w] <= WAIT_IDLE;
       end else if (join_valid_reg & (join_owner_reg == w[OWNER_W-1:0])) begin
-        wait_owner_reg[w]  <= join_first_reg;
         wait_gen_reg[w]    <= join_gen_reg;
         wait_word_reg[w]   <= join_word_reg;
         wait_ort_reg[w]    <= join_ort_reg;
@@ -514,7 +511,6 @@ module mpf_req (
           wait_reason_reg[w] <= `MPF_NOTE_OTHER;
         end
       end else if (local_valid_reg & (local_owner_reg == w[OWNER_W-1:0])) begin
-        wait_owner_reg[w]  <= 1'b0;
         wait_gen_reg[w]    <= local_gen_reg;
         wait_word_reg[w]   <= local_word_reg;
         wait_ort_reg[w]    <= local_ort_reg;
@@ -598,10 +594,18 @@ module mpf_req (
       word_valid_reg  <= 1'b0;
       note_valid_reg  <= 1'b0;
       issue_valid_reg <= 1'b0;
+      word_ptr_reg    <= {OWNER_W{1'b0}};
+      note_ptr_reg    <= {OWNER_W{1'b0}};
     end else begin
       word_valid_reg  <= word_send;
       note_valid_reg  <= note_send;
       issue_valid_reg <= head_fire;
+      if (word_send) begin
+        word_ptr_reg <= word_pick + 1'b1;
+      end
+      if (note_send) begin
+        note_ptr_reg <= note_pick + 1'b1;
+      end
     end
   end
 

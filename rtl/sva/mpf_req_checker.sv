@@ -22,11 +22,14 @@ module mpf_req_checker (
     input logic [  `MPF_ORT_ENTRIES-1:0] ort_stale,
     input logic [    `MPF_PA_LINE_W-1:0] ort_pa_line   [  `MPF_ORT_ENTRIES],
     input logic [                   1:0] wait_state    [`MPF_CHASE_ENTRIES],
-    input logic [`MPF_CHASE_ENTRIES-1:0] wait_owner,
-    input logic [     `MPF_L2_TAG_W-1:0] wait_ort      [`MPF_CHASE_ENTRIES]
+    input logic                          word_send,
+    input logic [`MPF_CHASE_ENTRIES-1:0] word_pick,
+    input logic                          note_send,
+    input logic [`MPF_CHASE_ENTRIES-1:0] note_pick
 );
 
-  localparam logic [1:0] WAIT_ORT = 2'd1;
+  localparam logic [1:0] WAIT_WORD = 2'd2;
+  localparam logic [1:0] WAIT_NOTE = 2'd3;
 
   // request channel
   a_req_stable :
@@ -92,34 +95,54 @@ module mpf_req_checker (
   a_no_repeat_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !window_hit);
 
-  // one read per line, one owner per read
+  // one read per line
   logic line_shared;
-  logic owner_shared;
-  int   owners;
 
   always_comb begin
-    line_shared  = 1'b0;
-    owner_shared = 1'b0;
+    line_shared = 1'b0;
     for (int a = 0; a < `MPF_ORT_ENTRIES; a++) begin
       for (int b = a + 1; b < `MPF_ORT_ENTRIES; b++) begin
         if (ort_valid[a] && !ort_stale[a] && ort_valid[b] && !ort_stale[b] &&
             ort_pa_line[a] == ort_pa_line[b])
           line_shared = 1'b1;
       end
-      owners = 0;
-      for (int w = 0; w < `MPF_CHASE_ENTRIES; w++) begin
-        if (wait_owner[w] && wait_state[w] == WAIT_ORT && wait_ort[w] == a[`MPF_L2_TAG_W-1:0])
-          owners++;
-      end
-      if (ort_valid[a] && !ort_stale[a] && owners > 1) owner_shared = 1'b1;
     end
   end
 
   a_one_read_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) !line_shared);
 
-  a_one_owner_per_read :
-  assert property (@(posedge clk) disable iff (!rst_n) !owner_shared);
+  // delivery bound: cycles a waiter has had a word or notice ready without being picked
+  logic [7:0] word_age[`MPF_CHASE_ENTRIES];
+  logic [7:0] note_age[`MPF_CHASE_ENTRIES];
+  logic word_overdue;
+  logic note_overdue;
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < `MPF_CHASE_ENTRIES; w++) begin
+      if (!rst_n || ctx_switch || wait_state[w] != WAIT_WORD || (word_send && word_pick[w]))
+        word_age[w] <= 8'd0;
+      else if (word_age[w] != 8'hff) word_age[w] <= word_age[w] + 8'd1;
+      if (!rst_n || ctx_switch || wait_state[w] != WAIT_NOTE || (note_send && note_pick[w]))
+        note_age[w] <= 8'd0;
+      else if (note_age[w] != 8'hff) note_age[w] <= note_age[w] + 8'd1;
+    end
+  end
+
+  always_comb begin
+    word_overdue = 1'b0;
+    note_overdue = 1'b0;
+    for (int w = 0; w < `MPF_CHASE_ENTRIES; w++) begin
+      if (word_age[w] >= `MPF_CHASE_ENTRIES) word_overdue = 1'b1;
+      if (note_age[w] >= `MPF_CHASE_ENTRIES) note_overdue = 1'b1;
+    end
+  end
+
+  a_word_within_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) !word_overdue);
+
+  a_note_within_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) !note_overdue);
 
 endmodule
 
@@ -145,6 +168,8 @@ bind mpf_req mpf_req_checker u_mpf_req_checker (
     .ort_stale     (ort_stale_reg),
     .ort_pa_line   (ort_pa_line_reg),
     .wait_state    (wait_state_reg),
-    .wait_owner    (wait_owner_reg),
-    .wait_ort      (wait_ort_reg)
+    .word_send     (word_send),
+    .word_pick     (word_pick_onehot),
+    .note_send     (note_send),
+    .note_pick     (note_pick_onehot)
 );

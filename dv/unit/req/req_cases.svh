@@ -121,6 +121,71 @@ task automatic case_vbuf_full();
   end_case("vbuf_full");
 endtask
 
+// A read joined by another entry is answered in a stream of answers for other lines,
+// one a cycle. The joined entry must get its word within the delivery bound of req.rst.
+task automatic case_join_starve();
+  localparam int Joined = `MPF_CHASE_ENTRIES - 1;
+  localparam int Owner = `MPF_CHASE_ENTRIES - 2;
+  localparam int Bound = `MPF_CHASE_ENTRIES + 2;
+  bit [`MPF_PA_LINE_W-1:0] shared = line_at(500);
+  longint answered = -1;
+  longint served = -1;
+  int answers_after = 0;
+  int others_before = 0;
+  bit done = 1'b0;
+  begin_case("join_starve");
+  lat_min = 12;
+  lat_max = 12;
+  fork
+    begin
+      while (!done) begin
+        @(negedge clk);
+        if (m_l2_rsp_valid && m_l2_rsp_line == shared && answered < 0) answered = cycle;
+        if (answered >= 0 && served < 0 && m_l2_rsp_valid && m_l2_rsp_line != shared)
+          answers_after++;
+        if (answered >= 0 && served < 0 && m_word_valid && m_word_owner != Joined) others_before++;
+        if (m_word_valid && m_word_owner == Joined && served < 0) served = cycle;
+      end
+    end
+  join_none
+  // The joined entry comes in as a local read beside a request of the stream, so
+  // the answers keep coming one a cycle around the shared line's answer.
+  for (int i = 0; i < 120; i++) begin
+    if (i == 20) begin
+      send(`MPF_REQ_VREAD, shared, Owner, 1);
+    end else begin
+      if (i == 22) begin
+        s_lread_valid = 1'b1;
+        s_lread_line = {8'h0, shared};
+        s_lread_word = 3'd5;
+        s_lread_owner = 5'(Joined);
+        s_lread_owner_gen = 3'd2;
+        s_lread_gen = ctx_gen;
+      end
+      send(`MPF_REQ_VREAD, line_at(520 + i), i % Owner, i % 8);
+    end
+  end
+  ticks(40);
+  done = 1'b1;
+  if (answered < 0) fail("shared line never answered");
+  else if (served < 0) fail("joined entry got no word");
+  else if (served - answered > Bound)
+    fail($sformatf(
+         "joined entry served %0d cycles after the answer, bound %0d", served - answered, Bound));
+  if (answered >= 0 && served >= 0)
+    $display(
+        "- join_starve: word %0d cycles after the answer, %0d other words and %0d other answers before it",
+        served - answered,
+        others_before,
+        answers_after
+    );
+  // the stream must compete with the joined word for the delivery port
+  if (others_before < 1) fail("no other word delivered while the joined entry waited");
+  expect_total("DROP_ORT_FULL", `MPF_CNT_DROP_ORT_FULL, 0, 0);
+  expect_total("ISSUE_VREAD", `MPF_CNT_ISSUE_VREAD, 120, 120);
+  end_case("join_starve");
+endtask
+
 // no line twice while it is among the last 64 entered
 task automatic case_filter_window();
   begin_case("filter_window");
@@ -234,6 +299,7 @@ task automatic run_cases();
   case_prefetch_l1();
   case_read_waits();
   case_join_on_answer();
+  case_join_starve();
   case_withdraw();
   case_vbuf_full();
   case_filter_window();

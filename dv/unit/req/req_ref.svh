@@ -19,7 +19,6 @@ typedef struct {
 
 typedef struct {
   int unsigned state;
-  bit owner;
   int unsigned read;
   int unsigned slot;
   int unsigned word;
@@ -43,6 +42,8 @@ bit [`MPF_VA_LINE_W-1:0] ref_slot_va[`MPF_VBUF_ENTRIES];
 bit [`MPF_LINE_W-1:0] ref_slot_data[`MPF_VBUF_ENTRIES];
 int unsigned ref_slot_ptr;
 ref_waiter_t ref_wait[`MPF_CHASE_ENTRIES];
+int unsigned ref_word_ptr;
+int unsigned ref_note_ptr;
 bit [`MPF_TGEN_W-1:0] ref_tgen_last;
 
 // Lookups and answers reach the waiters one cycle later. These hold them.
@@ -83,6 +84,8 @@ function automatic void ref_reset();
   foreach (ref_slot_valid[i]) ref_slot_valid[i] = 1'b0;
   ref_slot_ptr = 0;
   foreach (ref_wait[i]) ref_wait[i].state = RefIdle;
+  ref_word_ptr = 0;
+  ref_note_ptr = 0;
   ref_tgen_last = '0;
   ref_join_valid = 1'b0;
   ref_local_valid = 1'b0;
@@ -170,7 +173,7 @@ function automatic void ref_step(ref_in_t in);
   bit r_known, r_live, r_cached, found;
   int unsigned victim;
   bit read_dup, read_full, read_issue, push;
-  int owner_pick, word_pick, note_pick;
+  int word_pick, note_pick;
   bit dropped[`MPF_ORT_ENTRIES];
 
   foreach (cnt[i]) cnt[i] = 0;
@@ -256,16 +259,15 @@ function automatic void ref_step(ref_in_t in);
     end
   end
 
-  // delivery, owners first, lowest entry first
-  owner_pick = -1;
-  word_pick  = -1;
-  note_pick  = -1;
-  for (int w = `MPF_CHASE_ENTRIES - 1; w >= 0; w--) begin
-    if (ref_wait[w].state == RefWord && ref_wait[w].owner) owner_pick = w;
+  // delivery, each in turn from the entry after the last one served
+  word_pick = -1;
+  note_pick = -1;
+  for (int k = `MPF_CHASE_ENTRIES - 1; k >= 0; k--) begin
+    int unsigned w = (ref_word_ptr + k) % `MPF_CHASE_ENTRIES;
     if (ref_wait[w].state == RefWord) word_pick = w;
+    w = (ref_note_ptr + k) % `MPF_CHASE_ENTRIES;
     if (ref_wait[w].state == RefNote) note_pick = w;
   end
-  if (owner_pick >= 0) word_pick = owner_pick;
   if (in.switch_event) begin
     word_pick = -1;
     note_pick = -1;
@@ -275,6 +277,7 @@ function automatic void ref_step(ref_in_t in);
     ref_word_owner = word_pick;
     ref_word_gen   = ref_wait[word_pick].gen;
     ref_word_data  = ref_slot_data[ref_wait[word_pick].slot][ref_wait[word_pick].word*64+:64];
+    ref_word_ptr   = (word_pick + 1) % `MPF_CHASE_ENTRIES;
     if (next_wait[word_pick].state == RefWord && ref_wait[word_pick].state == RefWord)
       next_wait[word_pick].state = RefIdle;
   end
@@ -285,6 +288,7 @@ function automatic void ref_step(ref_in_t in);
     ref_note_gen = ref_wait[note_pick].gen;
     ref_note_reason = ref_wait[note_pick].reason;
     ref_note_full = ref_wait[note_pick].full;
+    ref_note_ptr = (note_pick + 1) % `MPF_CHASE_ENTRIES;
     if (next_wait[note_pick].state == RefNote && ref_wait[note_pick].state == RefNote)
       next_wait[note_pick].state = RefIdle;
   end
@@ -359,7 +363,6 @@ function automatic void ref_step(ref_in_t in);
     end else begin
       read_issue = 1'b1;
       push = 1'b1;
-      ref_join_wait.owner = 1'b1;
       ref_join_wait.state = RefRead;
       ref_join_wait.read = alloc;
     end
