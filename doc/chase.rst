@@ -9,7 +9,8 @@ stride-confident producer and frees itself. A hop entry follows a self-link
 (a list or tree walk), sending the next node's read before its consumer
 candidates, and parks at the hop limit until the producer catches up.
 
-The unit has four modules.
+The unit has seven modules. ``mpf_chase`` holds the entry state and connects
+the others by name.
 
 .. list-table::
    :header-rows: 1
@@ -18,8 +19,15 @@ The unit has four modules.
    * - Module
      - Contents
    * - ``mpf_chase``
-     - Entries, allocation, read issue and coalescing, answers, timeouts,
-       late check, events and counts
+     - Entry state and fields, payload RAMs, read issue and coalescing, local
+       reads, answers, timeouts, drain, ends and the engine hand-off
+   * - ``mpf_chase_alloc``
+     - Allocation: stale and held checks, free entry per lane, full drops
+   * - ``mpf_chase_walk``
+     - Probe hashes, walk check, behind queues, walk history, hop counts and
+       the cycle check of the next hop
+   * - ``mpf_chase_report``
+     - Late check, event lanes, the event queue instance and the event counts
    * - ``mpf_chase_engine``
      - Word pipeline: size and sign, full-width sums, hop selection and
        candidate emission
@@ -27,6 +35,10 @@ The unit has four modules.
      - Event queue toward ``mpf_link``, with merging
    * - ``mpf_chase_pick``
      - Round-robin pick of one entry out of 32, used three times
+
+The reads count, walk history, hop count and behind queue of each entry are
+held in ``mpf_chase_walk``, and ``mpf_chase`` reads the hop count back to park
+and release the entry.
 
 Entry
 -----

@@ -11,7 +11,8 @@ FORMAL_PROOFS := link_queue:link_queue:-:0 xlat_queue_direct:xlat_queue:direct:0
 
 FORMAL_SVA_BIN := $(FORMAL_DIR)/sva/Vprops_tb
 FORMAL_SVA_SRC := rtl/mpf_link_queue.v rtl/mpf_xlat_queue.v rtl/mpf_req_filter.v rtl/mpf_req.v \
-	rtl/mpf_ram_1r1w.v rtl/mpf_chase_pick.v rtl/mpf_chase_event.v rtl/mpf_chase_engine.v rtl/mpf_chase.v \
+	rtl/mpf_ram_1r1w.v rtl/mpf_chase_pick.v rtl/mpf_chase_event.v rtl/mpf_chase_engine.v rtl/mpf_chase_alloc.v \
+	rtl/mpf_chase_walk.v rtl/mpf_chase_report.v rtl/mpf_chase.v \
 	dv/formal/link_queue_shadow.sv dv/formal/xlat_queue_shadow.sv dv/formal/req_read_shadow.sv \
 	dv/formal/chase_entry_shadow.sv dv/formal/chase_life_shadow.sv \
 	dv/formal/chase_engine_shadow.sv \

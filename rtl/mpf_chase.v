@@ -89,17 +89,10 @@ module mpf_chase (
   localparam [TIMER_W-1:0] TIMER_LAST = `MPF_CHASE_TIMEOUT - 1;
   localparam integer READS_W = `MPF_CHASE_READS_W;
   localparam [READS_W-1:0] HOP_LIFE = `MPF_CHASE_HOP_LIFE;
-  localparam integer RING = `MPF_CHASE_RING;
-  localparam integer RING_W = 3;
-  localparam integer HASH_W = `MPF_CHASE_HASH_W;
   localparam integer LIFE_W = `MPF_CHASE_LIFE_W;
   localparam integer LIFE_TICKS = `MPF_CHASE_LIFE_TICKS;
   localparam [LIFE_W-1:0] LIFE_LAST = LIFE_TICKS[LIFE_W-1:0] - 1'b1;
   localparam [`MPF_HOP_W-1:0] HOP_MAX = `MPF_HOP_MAX;
-  localparam integer BEHIND_MAX = 2;
-  localparam integer BEHIND_W = 2;
-  localparam [`MPF_HOP_W-1:0] HOP_ONE = 1;
-  localparam [`MPF_HOP_W-1:0] HOP_TWO = 2;
 
   // entry states
   localparam integer STATE_W = 4;
@@ -113,13 +106,6 @@ module mpf_chase (
   localparam [STATE_W-1:0] ST_BUSY = 4'd7;
   localparam [STATE_W-1:0] ST_PARK = 4'd8;
 
-  // event lanes, in queue order
-  localparam integer EVENTS = 4;
-  localparam integer EV_DUP = 0;
-  localparam integer EV_LATE0 = 1;
-  localparam integer EV_WORD = 3;
-  localparam integer EVENT_DEPTH = 8;
-
   // entries
   reg [STATE_W-1:0] state_reg[0:ENTRIES-1];
   reg [ENTRIES-1:0] hop_reg;
@@ -129,31 +115,19 @@ module mpf_chase (
   reg [`MPF_VA_W-1:0] va_reg[0:ENTRIES-1];
   reg [ENTRIES-1:0] va_ok_reg;
   reg [`MPF_FUNCT3_W-1:0] funct3_reg[0:ENTRIES-1];
-  reg [`MPF_HOP_W-1:0] hops_reg[0:ENTRIES-1];
   reg [TIMER_W-1:0] timer_reg[0:ENTRIES-1];
   reg [IDX_W-1:0] leader_reg[0:ENTRIES-1];
   reg [`MPF_WORD_W-1:0] word_reg[0:ENTRIES-1];
   reg [ENTRIES-1:0] payload_lane_reg;
 
   reg [STATE_W-1:0] state_next[0:ENTRIES-1];
+  wire [ENTRIES*`MPF_HOP_W-1:0] hops;
+  reg [`MPF_HOP_W-1:0] hops_entry[0:ENTRIES-1];
 
-  // walk history and lifetime
-  reg [READS_W-1:0] reads_reg[0:ENTRIES-1];
-  reg [ENTRIES*RING*HASH_W-1:0] ring_reg;
+  // ends and lifetime
   reg [ENTRIES-1:0] ending_reg;
   reg [LIFE_W-1:0] age_reg[0:ENTRIES-1];
   reg [LIFE_W-1:0] age_clock_reg;
-
-  // producer ops ahead of a hop chase, oldest first
-  reg [BEHIND_W-1:0] behind_reg[0:ENTRIES-1];
-  reg [BEHIND_MAX*HASH_W-1:0] behind_hash_reg[0:ENTRIES-1];
-
-  function automatic [HASH_W-1:0] va_hash;
-    input [47:0] va;
-    begin
-      va_hash = va[15:0] ^ va[31:16] ^ va[47:32];
-    end
-  endfunction
 
   // a limit above the history depth would let the walk check lose its reference
   wire [`MPF_HOP_W-1:0] hop_limit = (ctrl_hop_limit > HOP_MAX) ? HOP_MAX : ctrl_hop_limit;
@@ -177,6 +151,7 @@ module mpf_chase (
       is_pending[i] = (state_reg[i] == ST_ISSUE) | (state_reg[i] == ST_SENDING) |
           (state_reg[i] == ST_FOLLOW) | (state_reg[i] == ST_LOCAL) | (state_reg[i] == ST_WAIT);
       is_timed[i] = ~is_free[i] & (state_reg[i] != ST_SENDING) & (state_reg[i] != ST_BUSY);
+      hops_entry[i] = hops[i*`MPF_HOP_W+:`MPF_HOP_W];
     end
   end
 
@@ -198,7 +173,7 @@ module mpf_chase (
       answered[i] = (word_take & (s_word_owner == i[IDX_W-1:0])) |
           (xnote_take & (s_xnote_owner == i[IDX_W-1:0])) |
           (rnote_take & (s_rnote_owner == i[IDX_W-1:0]));
-      unpark[i] = is_park[i] & ~ending_reg[i] & (hops_reg[i] < hop_limit);
+      unpark[i] = is_park[i] & ~ending_reg[i] & (hops_entry[i] < hop_limit);
       expire[i] = is_timed[i] & ~ending_reg[i] & (timer_reg[i] == TIMER_LAST) & ~answered[i] &
           ~unpark[i];
     end
@@ -412,118 +387,106 @@ module mpf_chase (
       .m_cand_gen  (m_cand_gen)
   );
 
-  // cycle and hop-count ends, on the next hop's VA
-  reg [RING*HASH_W-1:0] done_ring;
-  reg done_seen;
-  wire [HASH_W-1:0] done_hash = va_hash(done_va[47:0]);
-  wire [READS_W-1:0] done_reads = reads_reg[done_entry];
+  // flat entry fields for the walk check, allocation and counts
+  reg [ENTRIES-1:0] live;
+  reg [ENTRIES*`MPF_LINK_IDX_W-1:0] index_flat;
+  reg [ENTRIES*`MPF_GEN_W-1:0] gen_flat;
+  reg [ENTRIES*`MPF_VA_LINE_W-1:0] va_line_flat;
+  reg [ENTRIES-1:0] is_open;
+  reg [ENTRIES-1:0] drain_reg;
 
-  always @(*) begin : p_done_seen
+  always @(*) begin : p_live
     integer i;
-    integer k;
 
-    done_ring = {(RING * HASH_W) {1'b0}};
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (done_entry == i[IDX_W-1:0]) begin
-        done_ring = ring_reg[i*RING*HASH_W+:RING*HASH_W];
-      end
-    end
-    done_seen = 1'b0;
-    for (k = 0; k < RING; k = k + 1) begin
-      if ((done_reads > k[READS_W-1:0]) & (done_ring[k*HASH_W+:HASH_W] == done_hash)) begin
-        done_seen = 1'b1;
-      end
+      live[i] = ~is_free[i] & ~ending_reg[i];
+      is_open[i] = is_free[i] & ~drain_reg[i];
+      index_flat[i*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W] = index_reg[i];
+      gen_flat[i*`MPF_GEN_W+:`MPF_GEN_W] = gen_reg[i];
+      va_line_flat[i*`MPF_VA_LINE_W+:`MPF_VA_LINE_W] = va_reg[i][`MPF_VA_W-1:LINE_LSB];
     end
   end
 
+  // allocation
+  wire [LANES-1:0] alloc_stale;
+  wire [LANES-1:0] alloc_hop;
+  wire [LANES-1:0] alloc_runahead;
+  wire [LANES-1:0] alloc_take;
+  wire [LANES*IDX_W-1:0] alloc_entry_flat;
+  wire [LANES-1:0] alloc_full;
+  wire [IDX_W-1:0] alloc_entry[0:LANES-1];
+
+  mpf_chase_alloc u_alloc (
+      .rst_n         (rst_n),
+      .ctx_gen       (ctx_gen),
+      .s_alloc_valid (s_alloc_valid),
+      .s_alloc_kind  (s_alloc_kind),
+      .s_alloc_index (s_alloc_index),
+      .s_alloc_gen   (s_alloc_gen),
+      .hop           (hop_reg),
+      .live          (live),
+      .index         (index_flat),
+      .gen           (gen_flat),
+      .open          (is_open),
+      .alloc_stale   (alloc_stale),
+      .alloc_hop     (alloc_hop),
+      .alloc_runahead(alloc_runahead),
+      .alloc_take    (alloc_take),
+      .alloc_entry   (alloc_entry_flat),
+      .alloc_full    (alloc_full)
+  );
+
+  assign alloc_entry[0] = alloc_entry_flat[0+:IDX_W];
+  assign alloc_entry[1] = alloc_entry_flat[IDX_W+:IDX_W];
+
+  // walk check, walk history and hop counts
+  wire [ENTRIES-1:0] offwalk;
+  wire done_seen;
+  wire [READS_W-1:0] done_reads;
+
+  mpf_chase_walk u_walk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_probe_valid (s_probe_valid),
+      .s_probe_index (s_probe_index),
+      .s_probe_line  (s_probe_line),
+      .s_probe_offset(s_probe_offset),
+      .s_probe_gen   (s_probe_gen),
+      .hop           (hop_reg),
+      .live          (live),
+      .index         (index_flat),
+      .gen           (gen_flat),
+      .alloc_take    (alloc_take),
+      .alloc_entry   (alloc_entry_flat),
+      .alloc_hop     (alloc_hop),
+      .alloc_index   (s_alloc_index),
+      .alloc_gen     (s_alloc_gen),
+      .send_valid    (send_valid_reg),
+      .send_entry    (send_entry_reg),
+      .send_va       (send_va[47:0]),
+      .done_entry    (done_entry),
+      .done_va       (done_va[47:0]),
+      .offwalk       (offwalk),
+      .hops          (hops),
+      .done_seen     (done_seen),
+      .done_reads    (done_reads)
+  );
+
+  // cycle and hop-count ends, on the next hop's VA
   wire done_hop_next = done_valid & done_next & hop_reg[done_entry] & ~ending_reg[done_entry];
   wire done_cycle = done_hop_next & done_seen;
   wire done_life = done_hop_next & ~done_seen & (done_reads >= HOP_LIFE);
   wire done_continue = done_hop_next & ~done_seen & (done_reads < HOP_LIFE);
-  wire done_below_limit = hops_reg[done_entry] < hop_limit;
-
-  // probe hashes
-  localparam integer PROBE_LINE_W = 48 - LINE_LSB;
-  reg [LANES*HASH_W-1:0] probe_hash;
-  reg [47:0] probe_va;
-
-  always @(*) begin : p_probe_hash
-    integer l;
-
-    for (l = 0; l < LANES; l = l + 1) begin
-      probe_va = {
-        s_probe_line[l*`MPF_VA_LINE_W+:PROBE_LINE_W], s_probe_offset[l*LINE_LSB+:LINE_LSB]
-      };
-      probe_hash[l*HASH_W+:HASH_W] = va_hash(probe_va);
-    end
-  end
-
-  // allocations; a grant is only counted when stale, because the probe of its op
-  // already released the hop
-  reg [LANES-1:0] alloc_live;
-  reg [LANES-1:0] alloc_stale;
-  reg [LANES-1:0] alloc_new;
-  reg [LANES-1:0] alloc_hop;
-  reg [LANES-1:0] alloc_held;
-  reg [ENTRIES-1:0] live;
-  reg [`MPF_LINK_IDX_W-1:0] alloc_index[0:LANES-1];
-  reg [`MPF_ALLOC_KIND_W-1:0] alloc_kind[0:LANES-1];
-  reg [LANES-1:0] alloc_probe;
-  reg [HASH_W-1:0] alloc_probe_hash[0:LANES-1];
-
-  // A hop allocation for a producer that a live hop entry already holds acts as a grant, and a
-  // grant for a producer that none holds starts a chase. Ops close behind a hop-allocating op,
-  // and the op that ended a chase off its walk, rely on this.
-  always @(*) begin : p_alloc_kind
-    integer i;
-    integer l;
-    integer m;
-
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      live[i] = ~is_free[i] & ~ending_reg[i];
-    end
-    for (l = 0; l < LANES; l = l + 1) begin
-      alloc_kind[l] = s_alloc_kind[l*`MPF_ALLOC_KIND_W+:`MPF_ALLOC_KIND_W];
-      alloc_index[l] = s_alloc_index[l*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W];
-      alloc_stale[l] = rst_n & s_alloc_valid[l] &
-          (s_alloc_gen[l*`MPF_GEN_W+:`MPF_GEN_W] != ctx_gen);
-      alloc_live[l] = rst_n & s_alloc_valid[l] & ~alloc_stale[l];
-      alloc_hop[l] = (alloc_kind[l] == `MPF_ALLOC_HOP) | (alloc_kind[l] == `MPF_ALLOC_GRANT);
-
-      // a probe beside a hop allocation comes from the op after the allocating one
-      alloc_probe[l] = 1'b0;
-      alloc_probe_hash[l] = probe_hash[0+:HASH_W];
-      for (m = 0; m < LANES; m = m + 1) begin
-        if (s_probe_valid[m] &
-            (s_probe_index[m*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W] == alloc_index[l]) &
-            (s_probe_gen[m*`MPF_GEN_W+:`MPF_GEN_W] == s_alloc_gen[l*`MPF_GEN_W+:`MPF_GEN_W])) begin
-          alloc_probe[l] = alloc_hop[l];
-          alloc_probe_hash[l] = probe_hash[m*HASH_W+:HASH_W];
-        end
-      end
-
-      alloc_held[l] = 1'b0;
-      for (i = 0; i < ENTRIES; i = i + 1) begin
-        if (hop_reg[i] & live[i] & (index_reg[i] == alloc_index[l]) &
-            (gen_reg[i] == s_alloc_gen[l*`MPF_GEN_W+:`MPF_GEN_W])) begin
-          alloc_held[l] = 1'b1;
-        end
-      end
-      alloc_new[l] = alloc_live[l] & ((alloc_kind[l] == `MPF_ALLOC_RUNAHEAD) |
-                                      (alloc_hop[l] & ~alloc_held[l]));
-    end
-  end
+  wire done_below_limit = hops_entry[done_entry] < hop_limit;
 
   // An entry that timed out with its read still out stays unallocated until that read is
   // answered. Reusing it earlier would let its generation wrap and give two reads in flight
   // the same owner and owner_gen.
-  reg  [ENTRIES-1:0] drain_reg;
-  reg  [ENTRIES-1:0] drained;
-  reg  [ENTRIES-1:0] end_free;
-  reg  [ENTRIES-1:0] is_open;
-  wire [ EGEN_W-1:0] word_old_gen = egen_reg[s_word_owner] - {{(EGEN_W - 1) {1'b0}}, 1'b1};
-  wire [ EGEN_W-1:0] xnote_old_gen = egen_reg[s_xnote_owner] - {{(EGEN_W - 1) {1'b0}}, 1'b1};
-  wire [ EGEN_W-1:0] rnote_old_gen = egen_reg[s_rnote_owner] - {{(EGEN_W - 1) {1'b0}}, 1'b1};
+  reg [ENTRIES-1:0] drained;
+  reg [ENTRIES-1:0] end_free;
+  wire [EGEN_W-1:0] word_old_gen = egen_reg[s_word_owner] - {{(EGEN_W - 1) {1'b0}}, 1'b1};
+  wire [EGEN_W-1:0] xnote_old_gen = egen_reg[s_xnote_owner] - {{(EGEN_W - 1) {1'b0}}, 1'b1};
+  wire [EGEN_W-1:0] rnote_old_gen = egen_reg[s_rnote_owner] - {{(EGEN_W - 1) {1'b0}}, 1'b1};
 
   always @(*) begin : p_drained
     integer i;
@@ -535,7 +498,6 @@ module mpf_chase (
            (s_xnote_owner_gen == xnote_old_gen)) |
           (s_rnote_valid & (s_rnote_owner == i[IDX_W-1:0]) &
            (s_rnote_owner_gen == rnote_old_gen));
-      is_open[i] = is_free[i] & ~drain_reg[i];
     end
   end
 
@@ -546,38 +508,6 @@ module mpf_chase (
       drain_reg <= (drain_reg & ~drained) | ((expire | (end_free & ~answered)) & is_wait);
     end
   end
-
-  // lane 0 takes the lowest free entry and lane 1 the highest
-  reg [IDX_W-1:0] free_low;
-  reg [IDX_W-1:0] free_high;
-
-  always @(*) begin : p_free_low
-    integer i;
-
-    free_low  = {IDX_W{1'b0}};
-    free_high = {IDX_W{1'b0}};
-    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (is_open[i]) begin
-        free_low = i[IDX_W-1:0];
-      end
-    end
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (is_open[i]) begin
-        free_high = i[IDX_W-1:0];
-      end
-    end
-  end
-
-  wire any_free = |is_open;
-  wire [LANES-1:0] alloc_take;
-  wire [IDX_W-1:0] alloc_entry[0:LANES-1];
-
-  assign alloc_take[0]  = alloc_new[0] & any_free;
-  assign alloc_take[1]  = alloc_new[1] & any_free & ((free_low != free_high) | ~alloc_new[0]);
-  assign alloc_entry[0] = free_low;
-  assign alloc_entry[1] = free_high;
-
-  wire [LANES-1:0] alloc_full = alloc_new & ~alloc_take;
 
   genvar lane;
   generate
@@ -602,120 +532,6 @@ module mpf_chase (
       );
     end
   endgenerate
-
-  // late check
-  reg [LANES-1:0] probe_late;
-
-  always @(*) begin : p_probe_late
-    integer i;
-    integer l;
-
-    for (l = 0; l < LANES; l = l + 1) begin
-      probe_late[l] = 1'b0;
-      for (i = 0; i < ENTRIES; i = i + 1) begin
-        if (s_probe_valid[l] & is_pending[i] & ~hop_reg[i] &
-            (index_reg[i] == s_probe_index[l*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W]) &
-            (gen_reg[i] == s_probe_gen[l*`MPF_GEN_W+:`MPF_GEN_W]) &
-            (va_reg[i][`MPF_VA_W-1:LINE_LSB] ==
-             s_probe_line[l*`MPF_VA_LINE_W+:`MPF_VA_LINE_W])) begin
-          probe_late[l] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // walk check: each later op of the producer against the read made for its instance
-  localparam [BEHIND_W-1:0] BEHIND_FULL = BEHIND_MAX[BEHIND_W-1:0];
-  reg [ENTRIES*LANES-1:0] probe_own;
-  reg [ENTRIES-1:0] probe_hit;
-  reg [HASH_W-1:0] probe_pick;
-  reg [ENTRIES-1:0] offwalk;
-  reg [ENTRIES-1:0] sending;
-  reg [ENTRIES-1:0] catch_up;
-  reg [ENTRIES-1:0] hop_sent;
-  reg [ENTRIES-1:0] behind_push;
-  reg [HASH_W-1:0] probe_push_hash[0:ENTRIES-1];
-  reg [BEHIND_W-1:0] behind_left[0:ENTRIES-1];
-  reg [BEHIND_W-1:0] behind_next[0:ENTRIES-1];
-  reg [`MPF_HOP_W-1:0] hops_sent;
-  reg [`MPF_HOP_W-1:0] hops_next[0:ENTRIES-1];
-  reg [RING_W-1:0] expect_slot;
-  reg [HASH_W-1:0] slot_hash[0:RING-1];
-  reg [HASH_W-1:0] expect_hash;
-  reg [HASH_W-1:0] later_hash;
-  reg expect_match;
-  reg later_match;
-
-  wire [HASH_W-1:0] send_hash = va_hash(send_va[47:0]);
-  wire [HASH_W-1:0] send_behind_hash = behind_hash_reg[send_entry_reg][0+:HASH_W];
-
-  always @(*) begin : p_offwalk
-    integer i;
-    integer k;
-    integer l;
-
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      probe_hit[i] = 1'b0;
-      probe_pick   = probe_hash[0+:HASH_W];
-      for (l = 0; l < LANES; l = l + 1) begin
-        probe_own[i*LANES+l] = s_probe_valid[l] & hop_reg[i] & live[i] &
-            (index_reg[i] == s_probe_index[l*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W]) &
-            (gen_reg[i] == s_probe_gen[l*`MPF_GEN_W+:`MPF_GEN_W]);
-        if (probe_own[i*LANES+l]) begin
-          probe_hit[i] = 1'b1;
-          probe_pick   = probe_hash[l*HASH_W+:HASH_W];
-        end
-      end
-      probe_push_hash[i] = probe_pick;
-
-      // the read sent this cycle counts before the probe
-      sending[i] = send_valid_reg & (send_entry_reg == i[IDX_W-1:0]) & hop_reg[i];
-      catch_up[i] = sending[i] & (behind_reg[i] != {BEHIND_W{1'b0}});
-      hop_sent[i] = sending[i] & ~catch_up[i] & (hops_reg[i] != {`MPF_HOP_W{1'b1}});
-      hops_sent = hops_reg[i] + {{(`MPF_HOP_W - 1) {1'b0}}, hop_sent[i]};
-      behind_left[i] = behind_reg[i] - {{(BEHIND_W - 1) {1'b0}}, catch_up[i]};
-      for (k = 0; k < RING; k = k + 1) begin
-        slot_hash[k] = (hop_sent[i] & (reads_reg[i][RING_W-1:0] == k[RING_W-1:0])) ? send_hash :
-            ring_reg[(i*RING+k)*HASH_W+:HASH_W];
-      end
-      expect_slot = reads_reg[i][RING_W-1:0] + {{(RING_W - 1) {1'b0}}, sending[i]} -
-          hops_sent[RING_W-1:0];
-      expect_hash = {HASH_W{1'b0}};
-      later_hash = {HASH_W{1'b0}};
-      for (k = 0; k < RING; k = k + 1) begin
-        if (expect_slot == k[RING_W-1:0]) begin
-          expect_hash = slot_hash[k];
-        end
-        if (expect_slot + 1'b1 == k[RING_W-1:0]) begin
-          later_hash = slot_hash[k];
-        end
-      end
-      expect_match = probe_pick == expect_hash;
-      later_match = (hops_sent > {{(`MPF_HOP_W - 2) {1'b0}}, 2'd1}) & (probe_pick == later_hash);
-
-      // Ahead of the producer, the op must load the read made for its instance, or the next one
-      // when the op before it was dropped. Behind it, the op's hash waits for the read of its
-      // node, up to BEHIND_MAX ops and only until the first read has left. A chase overtaken
-      // after that reads one node per value-read latency and never catches up, so it ends and
-      // the op's grant restarts it from the producer.
-      behind_push[i] = 1'b0;
-      hops_next[i] = hops_sent;
-      offwalk[i] = catch_up[i] & (send_hash != send_behind_hash);
-      if (probe_hit[i]) begin
-        if (hops_sent != {`MPF_HOP_W{1'b0}}) begin
-          hops_next[i] = hops_sent - ((later_match & ~expect_match) ? HOP_TWO : HOP_ONE);
-          if (~expect_match & ~later_match) begin
-            offwalk[i] = 1'b1;
-          end
-        end else if ((behind_left[i] == BEHIND_FULL) | (reads_reg[i] != {READS_W{1'b0}})) begin
-          offwalk[i] = 1'b1;
-        end else begin
-          behind_push[i] = 1'b1;
-        end
-      end
-      behind_next[i] = behind_left[i] + {{(BEHIND_W - 1) {1'b0}}, behind_push[i]};
-    end
-  end
 
   // ends decided this cycle take effect through ending_reg in the next one
   reg [ENTRIES-1:0] end_offwalk;
@@ -836,42 +652,9 @@ module mpf_chase (
     end
   end
 
-  always @(posedge clk) begin : p_behind
-    integer i;
-    integer k;
-    integer l;
-
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (!rst_n) begin
-        behind_reg[i] <= {BEHIND_W{1'b0}};
-      end else begin
-        behind_reg[i] <= behind_next[i];
-        for (l = 0; l < LANES; l = l + 1) begin
-          if (alloc_take[l] & (alloc_entry[l] == i[IDX_W-1:0])) begin
-            behind_reg[i] <= {{(BEHIND_W - 1) {1'b0}}, alloc_probe[l]};
-          end
-        end
-      end
-      for (k = 0; k < BEHIND_MAX; k = k + 1) begin
-        if (catch_up[i] & (k < BEHIND_MAX - 1)) begin
-          behind_hash_reg[i][k*HASH_W+:HASH_W] <= behind_hash_reg[i][(k+1)*HASH_W+:HASH_W];
-        end
-        if (behind_push[i] & (behind_left[i] == k[BEHIND_W-1:0])) begin
-          behind_hash_reg[i][k*HASH_W+:HASH_W] <= probe_push_hash[i];
-        end
-      end
-      for (l = 0; l < LANES; l = l + 1) begin
-        if (alloc_take[l] & (alloc_entry[l] == i[IDX_W-1:0])) begin
-          behind_hash_reg[i][0+:HASH_W] <= alloc_probe_hash[l];
-        end
-      end
-    end
-  end
-
   // entry fields
   always @(posedge clk) begin : p_word
     integer i;
-    integer k;
     integer l;
 
     for (i = 0; i < ENTRIES; i = i + 1) begin
@@ -881,17 +664,8 @@ module mpf_chase (
       if (send_valid_reg & (send_entry_reg == i[IDX_W-1:0])) begin
         leader_reg[i] <= leader_pick;
       end
-      hops_reg[i] <= hops_next[i];
       if (age_tick[i] & live[i] & (age_reg[i] != LIFE_LAST)) begin
         age_reg[i] <= age_reg[i] + 1'b1;
-      end
-      if (send_valid_reg & (send_entry_reg == i[IDX_W-1:0]) & hop_reg[i]) begin
-        reads_reg[i] <= reads_reg[i] + 1'b1;
-        for (k = 0; k < RING; k = k + 1) begin
-          if (reads_reg[i][RING_W-1:0] == k[RING_W-1:0]) begin
-            ring_reg[(i*RING+k)*HASH_W+:HASH_W] <= va_hash(send_va[47:0]);
-          end
-        end
       end
       if (done_valid & done_continue & (done_entry == i[IDX_W-1:0])) begin
         va_reg[i]    <= done_va;
@@ -900,143 +674,72 @@ module mpf_chase (
       for (l = 0; l < LANES; l = l + 1) begin
         if (alloc_take[l] & (alloc_entry[l] == i[IDX_W-1:0])) begin
           hop_reg[i] <= alloc_hop[l];
-          reads_reg[i] <= {READS_W{1'b0}};
           age_reg[i] <= {LIFE_W{1'b0}};
-          index_reg[i] <= alloc_index[l];
+          index_reg[i] <= s_alloc_index[l*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W];
           gen_reg[i] <= s_alloc_gen[l*`MPF_GEN_W+:`MPF_GEN_W];
           va_reg[i] <= s_alloc_va[l*`MPF_VA_W+:`MPF_VA_W];
           va_ok_reg[i] <= s_alloc_va_ok[l];
           funct3_reg[i] <= s_alloc_funct3[l*`MPF_FUNCT3_W+:`MPF_FUNCT3_W];
-          hops_reg[i] <= {`MPF_HOP_W{1'b0}};
           payload_lane_reg[i] <= l[0];
         end
       end
     end
   end
 
-  // events toward the link table
-  wire word_runahead = word_take & ~hop_reg[s_word_owner];
-  wire dup_runahead = (rnote_take & ~hop_reg[s_rnote_owner] &
-                       (s_rnote_reason == `MPF_NOTE_DUP)) |
-      (xnote_take & ~hop_reg[s_xnote_owner] & (s_xnote_reason == `MPF_NOTE_DUP));
-  wire [`MPF_LINK_IDX_W-1:0] dup_index = (rnote_take & (s_rnote_reason == `MPF_NOTE_DUP)) ?
-      index_reg[s_rnote_owner] : index_reg[s_xnote_owner];
+  // late check, events and counts
+  wire hop_read = send_valid_reg & hop_reg[send_entry_reg];
 
-  reg [EVENTS-1:0] event_new;
-  reg [EVENTS*`MPF_CEVT_W-1:0] event_new_kind;
-  reg [EVENTS*`MPF_LINK_IDX_W-1:0] event_new_index;
-  wire [2:0] lost_events;
-
-  always @(*) begin : p_event_new
-    integer l;
-
-    event_new[EV_DUP] = dup_runahead;
-    event_new_kind[EV_DUP*`MPF_CEVT_W+:`MPF_CEVT_W] = `MPF_CEVT_DUP;
-    event_new_index[EV_DUP*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W] = dup_index;
-    for (l = 0; l < LANES; l = l + 1) begin
-      event_new[EV_LATE0+l] = probe_late[l];
-      event_new_kind[(EV_LATE0+l)*`MPF_CEVT_W+:`MPF_CEVT_W] = `MPF_CEVT_LATE;
-      event_new_index[(EV_LATE0+l)*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W] =
-          s_probe_index[l*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W];
-    end
-    event_new[EV_WORD] = word_runahead;
-    event_new_kind[EV_WORD*`MPF_CEVT_W+:`MPF_CEVT_W] = `MPF_CEVT_WORD;
-    event_new_index[EV_WORD*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W] = index_reg[s_word_owner];
-  end
-
-  mpf_chase_event #(
-      .LANES(EVENTS),
-      .DEPTH(EVENT_DEPTH)
-  ) u_event (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (ctx_switch),
-      .s_valid(event_new),
-      .s_kind (event_new_kind),
-      .s_index(event_new_index),
-      .m_valid(m_cevt_valid),
-      .m_index(m_cevt_index),
-      .m_kind (m_cevt_kind),
-      .lost   (lost_events)
+  mpf_chase_report u_report (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctx_switch    (ctx_switch),
+      .s_probe_valid (s_probe_valid),
+      .s_probe_index (s_probe_index),
+      .s_probe_line  (s_probe_line),
+      .s_probe_gen   (s_probe_gen),
+      .pending       (is_pending),
+      .hop           (hop_reg),
+      .index         (index_flat),
+      .gen           (gen_flat),
+      .va_line       (va_line_flat),
+      .word_take     (word_take),
+      .s_word_owner  (s_word_owner),
+      .xnote_take    (xnote_take),
+      .s_xnote_owner (s_xnote_owner),
+      .s_xnote_reason(s_xnote_reason),
+      .rnote_take    (rnote_take),
+      .s_rnote_owner (s_rnote_owner),
+      .s_rnote_reason(s_rnote_reason),
+      .alloc_stale   (alloc_stale),
+      .alloc_full    (alloc_full),
+      .alloc_take    (alloc_take),
+      .alloc_runahead(alloc_runahead),
+      .hop_read      (hop_read),
+      .expire        (expire),
+      .end_offwalk   (end_offwalk),
+      .end_age       (end_age),
+      .done_cycle    (done_cycle),
+      .done_life     (done_life),
+      .m_cevt_valid  (m_cevt_valid),
+      .m_cevt_index  (m_cevt_index),
+      .m_cevt_kind   (m_cevt_kind),
+      .m_cnt_inc     (m_cnt_inc)
   );
 
   // hop state toward the link table
   reg [ENTRIES-1:0] hop_valid;
-  reg [ENTRIES*`MPF_LINK_IDX_W-1:0] hop_index;
 
   always @(*) begin : p_hop_valid
     integer i;
 
     for (i = 0; i < ENTRIES; i = i + 1) begin
       hop_valid[i] = hop_reg[i] & live[i];
-      hop_index[i*`MPF_LINK_IDX_W+:`MPF_LINK_IDX_W] = index_reg[i];
-    end
-  end
-
-  // event counts
-  reg [5:0] timeout_backlog_reg;
-  reg [5:0] timeout_total;
-  reg [2:0] timeout_out;
-  reg [2:0] hop_reads;
-  reg [2:0] runahead_allocs;
-  reg [2:0] offwalk_ends;
-  reg [2:0] lifetime_ends;
-  reg [`MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_next;
-  reg [`MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] cnt_reg;
-
-  // Several entries can time out in one cycle, so the count is drained
-  // through a backlog at up to seven per cycle.
-  always @(*) begin : p_timeout_total
-    integer i;
-    integer l;
-
-    timeout_total = timeout_backlog_reg;
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      timeout_total = timeout_total + {5'd0, expire[i] & ~ctx_switch};
-    end
-    timeout_out = (timeout_total > 6'd7) ? 3'd7 : timeout_total[2:0];
-    hop_reads = {2'b00, send_valid_reg & hop_reg[send_entry_reg]};
-    runahead_allocs = 3'd0;
-
-    // one producer per live hop entry, so at most one off-walk end per probe lane and one for the
-    // read being sent, and the staggered age ticks end at most one entry per cycle
-    offwalk_ends = 3'd0;
-    lifetime_ends = {2'b00, done_life};
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      offwalk_ends  = offwalk_ends + {2'b00, end_offwalk[i]};
-      lifetime_ends = lifetime_ends + {2'b00, end_age[i]};
-    end
-    for (l = 0; l < LANES; l = l + 1) begin
-      runahead_allocs = runahead_allocs +
-          {2'b00, alloc_take[l] & (alloc_kind[l] == `MPF_ALLOC_RUNAHEAD)};
-    end
-    cnt_next = {(`MPF_NUM_CNT * `MPF_CNT_INC_W) {1'b0}};
-    cnt_next[`MPF_CNT_DROP_STALE*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] =
-        {2'b00, alloc_stale[0]} + {2'b00, alloc_stale[1]};
-    cnt_next[`MPF_CNT_DROP_CHASE_FULL*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] =
-        {2'b00, alloc_full[0]} + {2'b00, alloc_full[1]};
-    cnt_next[`MPF_CNT_DROP_TIMEOUT*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = timeout_out;
-    cnt_next[`MPF_CNT_DROP_CHASE_EVT*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = lost_events;
-    cnt_next[`MPF_CNT_RUNAHEAD*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = runahead_allocs;
-    cnt_next[`MPF_CNT_HOPS*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = hop_reads;
-    cnt_next[`MPF_CNT_CHASE_OFFWALK*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = offwalk_ends;
-    cnt_next[`MPF_CNT_CHASE_CYCLE*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = {2'b00, done_cycle};
-    cnt_next[`MPF_CNT_CHASE_LIFETIME*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = lifetime_ends;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      timeout_backlog_reg <= 6'd0;
-      cnt_reg <= {(`MPF_NUM_CNT * `MPF_CNT_INC_W) {1'b0}};
-    end else begin
-      timeout_backlog_reg <= timeout_total - {3'd0, timeout_out};
-      cnt_reg <= cnt_next;
     end
   end
 
   // ports
   assign m_hop_valid       = hop_valid & {ENTRIES{rst_n}};
-  assign m_hop_index       = hop_index;
+  assign m_hop_index       = index_flat;
   assign m_vread_valid     = rst_n & vread_valid_reg;
   assign m_vread_va        = vread_va_reg;
   assign m_vread_va_ok     = vread_va_ok_reg;
@@ -1050,6 +753,5 @@ module mpf_chase (
   assign m_lread_owner     = lread_owner_reg;
   assign m_lread_owner_gen = lread_owner_gen_reg;
   assign m_lread_gen       = lread_gen_reg;
-  assign m_cnt_inc         = cnt_reg;
 
 endmodule

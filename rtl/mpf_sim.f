@@ -22,6 +22,9 @@ rtl/mpf_link.v
 rtl/mpf_chase_pick.v
 rtl/mpf_chase_engine.v
 rtl/mpf_chase_event.v
+rtl/mpf_chase_alloc.v
+rtl/mpf_chase_walk.v
+rtl/mpf_chase_report.v
 rtl/mpf_chase.v
 rtl/mpf_xlat_queue.v
 rtl/mpf_xlat_utlb.v

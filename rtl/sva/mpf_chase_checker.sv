@@ -265,10 +265,10 @@ bind mpf_chase mpf_chase_checker u_mpf_chase_checker (
     .done_life        (done_life),
     .done_entry       (done_entry),
     .is_open          (is_open),
-    .alloc_new        (alloc_new),
+    .alloc_new        (u_alloc.alloc_new),
     .alloc_take       (alloc_take),
     .alloc_entry      (alloc_entry),
     .m_cnt_inc        (m_cnt_inc),
-    .behind           (behind_reg),
-    .hops             (hops_reg)
+    .behind           (u_walk.behind_reg),
+    .hops             (u_walk.hops_reg)
 );

@@ -1071,7 +1071,7 @@ task automatic case_probe_sending();
     allocate(0, `MPF_ALLOC_HOP, index, ctx_gen, node_addr(1), 3'd3, slots);
     idle(1);
     idle(1);
-    sending = u_chase.state_reg[0] == 4'd2 && u_chase.hops_reg[0] == 0;
+    sending = u_chase.state_reg[0] == 4'd2 && u_chase.u_walk.hops_reg[0] == 0;
 
     // the read leaves before the probe is compared
     ref_walk_clear(w);

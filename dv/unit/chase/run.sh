@@ -11,6 +11,7 @@ if ! verilator --binary --assert --timing -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
   -I"$root/rtl" -I"$root/dv/unit/chase" \
   --top-module tb_chase -Mdir "$build/obj" \
   "$root/rtl/mpf_chase.v" "$root/rtl/mpf_ram_1r1w.v" "$root/rtl/mpf_chase_pick.v" "$root/rtl/mpf_chase_engine.v" "$root/rtl/mpf_chase_event.v" \
+  "$root/rtl/mpf_chase_alloc.v" "$root/rtl/mpf_chase_walk.v" "$root/rtl/mpf_chase_report.v" \
   "$root/rtl/mpf_req.v" "$root/rtl/mpf_req_filter.v" \
   "$root/rtl/sva/mpf_chase_checker.sv" "$root/rtl/sva/mpf_req_checker.sv" \
   "$root/dv/unit/chase/tb_chase.sv" >"$build/build.log" 2>&1; then
