@@ -35,8 +35,8 @@ cycle are applied in retire order for any mix of PCs and never dropped.
    * - ``mpf_stride_diff``
      - 48-bit difference, range check and saturation.
    * - ``mpf_stride_cand``
-     - ``D * stride`` and ``(D - 1) * stride``, target, new-line check,
-       output queue.
+     - Target step (``D * stride``, or ``D`` lines for a stride shorter than a
+       line), target, new-line check, output queue.
 
 Ports
 -----
@@ -154,11 +154,12 @@ Cycle ``t`` is the cycle in which the record is valid on ``s_rec_*``.
    * - ``t+2`` (write)
      - Verdict on ``m_verdict_*``. The entry, valid bit and recency of the set
        are written (lane 1 wins when both lanes write one way or one set), and
-       an allocation clears the run-ahead flag. Candidate stage 1:
-       ``D * stride`` and ``(D - 1) * stride`` by shift and add.
+       an allocation clears the run-ahead flag. Candidate stage 1: the step
+       ``T - a`` and the step ``P - a`` of the previous target (see
+       `Candidates`_).
    * - ``t+3``
-     - Candidate stage 2: ``T = a + D * stride`` at 64 bits, with ``va_ok``
-       cleared on signed overflow, and ``a + (D - 1) * stride``.
+     - Candidate stage 2: ``T`` and ``P`` at 64 bits, with ``va_ok`` cleared
+       on signed overflow of ``T``.
    * - ``t+4``
      - Candidate stage 3: new-line check and output queue.
    * - ``t+5``
@@ -230,12 +231,41 @@ Candidates
 An eligible record (confident, flag clear) sends its VA, its stride before the
 update, ``D``, set, way, generation and a line-check bit to the candidate
 pipeline. The line-check bit is set when the entry's eligible bit was set
-before the update and its ``D`` equals the current one. When it is set, the
-candidate is dropped without a count if ``T[63:6]`` equals ``(a + (D - 1) *
-stride)[63:6]``. For the next record of the entry the record writes its own
-eligibility and ``D``. Lane 1 uses lane 0's written values when both carry
-one PC. The output queue takes two candidates per cycle and sends one. A
-candidate that finds it full is dropped (``DROP_QUEUE_STRIDE``).
+before the update and its ``D`` equals the current one. For the next record
+of the entry the record writes its own eligibility and ``D``. Lane 1 uses
+lane 0's written values when both carry one PC.
+
+Candidate stage 1 forms two steps from the stride and ``D``, both in
+29-bit two's complement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Stride
+     - Target step ``T - a``
+     - Previous step ``P - a``
+   * - 64 or more, or -64 or less
+     - ``D * stride``
+     - ``(D - 1) * stride``
+   * - 1 to 63
+     - ``64 * D``
+     - ``64 * D - stride``
+   * - -63 to -1
+     - ``-64 * D``
+     - ``-64 * D - stride``
+
+The long products are sums of the shifted stride, one per bit of ``D`` and
+of ``D - 1``. The short steps are ``D`` shifted by six, negated for a
+negative stride, and a 12-bit subtraction of the stride. They are formed
+beside the products, and the stride's range selects between them at the
+stage register. ``P`` is ``T - stride`` in both cases, so a short stride
+produces one candidate for each new line its addresses enter, and a long
+stride one for every eligible record.
+When the line-check bit is set, the candidate is dropped without a count if
+``T[63:6]`` equals ``P[63:6]``. The output queue takes two candidates per
+cycle and sends one. A candidate that finds it full is dropped
+(``DROP_QUEUE_STRIDE``).
 
 Throughput
 ----------
@@ -243,9 +273,8 @@ Throughput
 Every record is read, updated and written in its own lane in three cycles,
 and nothing waits for a shared resource, so the table takes two records per
 cycle indefinitely for any mix of PCs, sets and ways. No condition drops a
-record, and ``DROP_STRIDE_QUEUE`` is never incremented. Only candidates can
-be lost, at the output queue, when eligible records that each start a new
-line arrive at more than one per cycle.
+record. Only candidates can be lost, at the output queue, when eligible
+records that each start a new line arrive at more than one per cycle.
 
 Counters
 --------
@@ -256,10 +285,10 @@ Counters
 
    * - Counter
      - Increment
-   * - ``DROP_STRIDE_QUEUE``
-     - Never incremented. The index is kept.
    * - ``DROP_QUEUE_STRIDE``
      - Candidates dropped at the output queue (0 to 2 per cycle).
+
+Every other field of ``m_cnt_inc`` is held at zero.
 
 Context switch and reset
 ------------------------
@@ -333,7 +362,7 @@ there, and a reset at the cycle it is sampled. Every record's verdict and
 stride are compared with the reference, and the issued candidates (address,
 ``va_ok``, ``pf_id`` with the way, generation) must be the expected list in
 order, less exactly the number counted in ``DROP_QUEUE_STRIDE``. Every test
-requires ``DROP_STRIDE_QUEUE`` and every other counter to stay at zero.
+requires every other counter to stay at zero.
 
 .. list-table::
    :header-rows: 1
@@ -368,6 +397,14 @@ requires ``DROP_STRIDE_QUEUE`` and every other counter to stay at zero.
      - Strides of 8, -8 and 24 with ``D`` changed between 1 and 16, two new
        lines per cycle overflowing the output queue, targets that do not fit
        64-bit signed, and the record generation.
+   * - Line distance
+     - One PC at one record per cycle with strides of +8, -8, +24 and -40
+       (short), +64 and -64, and strides that change from +8 to +200, -24 to
+       -4096, +200 to +8 and +63 to +65. Before the design is compared, the
+       reference's targets must equal a list counted by hand from the rule
+       that a short stride sends ``a + 64 * D`` (or ``a - 64 * D``) once per
+       new line and a long stride sends ``a + D * stride`` for every eligible
+       record.
    * - Run-ahead notices
      - Random notices for table PCs and absent hashes, and notices on
        entries that are being replaced.

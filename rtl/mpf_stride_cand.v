@@ -98,6 +98,32 @@ module mpf_stride_cand #(
     end
   end
 
+  // a stride shorter than a line steps D lines in its own direction
+  reg [LANES-1:0] c1_short;
+  reg [LANES*PROD_W-1:0] c1_line_step;
+  reg [LANES*PROD_W-1:0] c1_line_previous;
+
+  always @* begin : p_line_step
+    integer i;
+    reg [STRIDE_W-1:0] stride;
+    reg [PROD_W-1:0] stride_ext;
+    reg [PROD_W-1:0] step;
+
+    for (i = 0; i < LANES; i = i + 1) begin
+      stride = c1_stride_reg[i*STRIDE_W+:STRIDE_W];
+      stride_ext = {{D_W{stride[STRIDE_W-1]}}, stride};
+      c1_short[i] = (stride[STRIDE_W-1:LINE_OFF_W] == {(STRIDE_W - LINE_OFF_W) {1'b0}}) ||
+          ((stride[STRIDE_W-1:LINE_OFF_W] == {(STRIDE_W - LINE_OFF_W) {1'b1}}) &&
+           (stride[LINE_OFF_W-1:0] != {LINE_OFF_W{1'b0}}));
+      step = {{(PROD_W - D_W - LINE_OFF_W) {1'b0}}, c1_d_reg, {LINE_OFF_W{1'b0}}};
+      if (stride[STRIDE_W-1]) begin
+        step = -step;
+      end
+      c1_line_step[i*PROD_W+:PROD_W] = step;
+      c1_line_previous[i*PROD_W+:PROD_W] = step - stride_ext;
+    end
+  end
+
   reg [LANES-1:0] c2_valid_reg;
   reg [LANES-1:0] c2_check_reg;
   reg [LANES*VA_W-1:0] c2_va_reg;
@@ -115,14 +141,23 @@ module mpf_stride_cand #(
     end
   end
 
-  always @(posedge clk) begin
-    c2_check_reg    <= c1_check_reg;
-    c2_va_reg       <= c1_va_reg;
-    c2_product_reg  <= c1_product;
-    c2_previous_reg <= c1_previous;
-    c2_set_reg      <= c1_set_reg;
-    c2_way_reg      <= c1_way_reg;
-    c2_gen_reg      <= c1_gen_reg;
+  always @(posedge clk) begin : p_c2
+    integer i;
+
+    c2_check_reg <= c1_check_reg;
+    c2_va_reg    <= c1_va_reg;
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (c1_short[i]) begin
+        c2_product_reg[i*PROD_W+:PROD_W]  <= c1_line_step[i*PROD_W+:PROD_W];
+        c2_previous_reg[i*PROD_W+:PROD_W] <= c1_line_previous[i*PROD_W+:PROD_W];
+      end else begin
+        c2_product_reg[i*PROD_W+:PROD_W]  <= c1_product[i*PROD_W+:PROD_W];
+        c2_previous_reg[i*PROD_W+:PROD_W] <= c1_previous[i*PROD_W+:PROD_W];
+      end
+    end
+    c2_set_reg <= c1_set_reg;
+    c2_way_reg <= c1_way_reg;
+    c2_gen_reg <= c1_gen_reg;
   end
 
   // full-width target and the line targeted by the previous record

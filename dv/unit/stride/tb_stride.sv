@@ -169,9 +169,17 @@ module tb_stride;
       eligible = conf && !ref_flag[e];
       if (eligible) begin
         logic signed [127:0] base = $signed({{64{r.va[63]}}, r.va});
-        logic signed [127:0] target = base + 128'(d) * 128'(ref_stride[e]);
-        logic signed [127:0] previous = base + 128'(d - 1) * 128'(ref_stride[e]);
-        bit repeated = ref_eligible[e] && ref_d[e] == d && target[63:6] == previous[63:6];
+        logic signed [127:0] stride_wide = 128'(ref_stride[e]);
+        logic signed [127:0] line_step = 128'(64 * d);
+        logic signed [127:0] target;
+        logic signed [127:0] previous;
+        bit repeated;
+        // a stride shorter than a line counts its distance in lines
+        if (ref_stride[e] > -64 && ref_stride[e] < 64)
+          target = (ref_stride[e] < 0) ? base - line_step : base + line_step;
+        else target = base + 128'(d) * stride_wide;
+        previous = target - stride_wide;
+        repeated = ref_eligible[e] && ref_d[e] == d && target[63:6] == previous[63:6];
         if (!repeated) begin
           cand_t c;
           c.va = target[63:0];
@@ -209,7 +217,6 @@ module tb_stride;
   int errors = 0;
   int passed = 0;
   int failed = 0;
-  int record_drops = 0;
   int cand_drops = 0;
   int records = 0;
   int confident = 0;
@@ -298,7 +305,6 @@ module tb_stride;
         if (k != `MPF_CNT_DROP_QUEUE_STRIDE && m_cnt_inc[k*W+:W] != 0)
           fail($sformatf("count on counter %0d", k));
       end
-      record_drops += m_cnt_inc[`MPF_CNT_OB_SUPERSEDED*W+:W];
       cand_drops += m_cnt_inc[`MPF_CNT_DROP_QUEUE_STRIDE*W+:W];
 
       if (reset_in(when, when + 1)) begin
@@ -396,10 +402,30 @@ module tb_stride;
 
   int t_cands;
 
+  // targets counted by hand for the directed line cases, held against the
+  // reference before the design is held against it
+  bit hand_check = 1'b0;
+  logic [63:0] hand_cands[$];
+
+  function automatic void check_hand();
+    if (exp_cands.size() != hand_cands.size())
+      fail($sformatf(
+           "reference expects %0d candidates, %0d counted by hand",
+           exp_cands.size(),
+           hand_cands.size()
+           ));
+    foreach (hand_cands[i]) begin
+      if (i < exp_cands.size() && exp_cands[i].va != hand_cands[i])
+        fail($sformatf("candidate %0d: reference %h, by hand %h", i, exp_cands[i].va, hand_cands[i]
+             ));
+    end
+    hand_cands.delete();
+    hand_check = 1'b0;
+  endfunction
+
   task automatic begin_test();
     drain();
     errors = 0;
-    record_drops = 0;
     records = 0;
     confident = 0;
     check_cands(1'b0);
@@ -412,17 +438,16 @@ module tb_stride;
     drain();
     issued  = got_cands.size();
     dropped = cand_drops;
+    if (hand_check) check_hand();
     check_cands(exact_cands);
-    if (record_drops != 0) fail($sformatf("%0d training records dropped", record_drops));
     if (confident < min_confident)
       fail($sformatf("%0d confident verdicts, at least %0d expected", confident, min_confident));
     if (max_confident >= 0 && confident > max_confident)
       fail($sformatf("%0d confident verdicts, at most %0d expected", confident, max_confident));
     if (errors == 0) begin
       passed++;
-      $display(
-          "pass %s: %0d records, %0d confident, %0d candidates, %0d queue drops, 0 training drops",
-          name, records, confident, issued, dropped);
+      $display("pass %s: %0d records, %0d confident, %0d candidates, %0d queue drops", name,
+               records, confident, issued, dropped);
     end else begin
       failed++;
       $display("FAIL %s: %0d errors", name, errors);
@@ -702,6 +727,61 @@ module tb_stride;
     end_test("full-width targets and generations", 50);
   endtask
 
+  // One PC at one record per cycle through phases of constant stride, each
+  // at least five records long, so Q is 3 when the stride changes. Both a
+  // new entry and a changed stride are confident from the fourth difference
+  // of their phase. An eligible record that follows an eligible one sends
+  // its target only when the stride is 64 or more either way or the record
+  // enters a new line.
+  task automatic line_case(string name, int unsigned hash, logic [63:0] start, longint strides[$],
+                           int lengths[$], int d);
+    logic [63:0] va = start;
+    bit was_eligible = 1'b0;
+    int confident_min = 0;
+    begin_test();
+    cur_d = d;
+    hand_check = 1'b1;
+    push2(mk(hash, va), no_rec());
+    foreach (strides[p]) begin
+      longint st = strides[p];
+      bit short_stride = (st > -64) && (st < 64);
+      for (int j = 0; j < lengths[p]; j++) begin
+        bit eligible = (j >= 3);
+        logic [63:0] prev = va;
+        va += st;
+        push2(mk(hash, va), no_rec());
+        if (eligible) begin
+          confident_min++;
+          if (!was_eligible || !short_stride || va[63:6] != prev[63:6])
+            hand_cands.push_back(
+                short_stride ? ((st < 0) ? va - 64'(64 * d) : va + 64'(64 * d)) :
+                                     va + 64'(longint'(d) * st));
+        end
+        was_eligible = eligible;
+      end
+    end
+    end_test(name, confident_min, 1'b1, confident_min);
+    cur_d = 4;
+  endtask
+
+  task automatic test_line_distance();
+    line_case("short stride +8, D 4", hash_of(800, 20), 64'h0000_5000_0000_0000, '{8}, '{60}, 4);
+    line_case("short stride -8, D 4", hash_of(801, 21), 64'h0000_5000_0000_1000, '{-8}, '{60}, 4);
+    line_case("short stride +24, D 2", hash_of(802, 22), 64'h0000_5000_0000_2010, '{24}, '{60}, 2);
+    line_case("short stride -40, D 16", hash_of(803, 23), 64'h0000_5000_0000_3008, '{-40}, '{60},
+              16);
+    line_case("line stride +64, D 4", hash_of(804, 24), 64'h0000_5000_0000_4000, '{64}, '{40}, 4);
+    line_case("line stride -64, D 3", hash_of(805, 25), 64'h0000_5000_0000_5000, '{-64}, '{40}, 3);
+    line_case("stride +8 then +200, D 4", hash_of(806, 26), 64'h0000_5000_0000_6000, '{8, 200},
+              '{40, 30}, 4);
+    line_case("stride -24 then -4096, D 5", hash_of(807, 27), 64'h0000_5000_0001_0000,
+              '{-24, -4096}, '{40, 30}, 5);
+    line_case("stride +200 then +8, D 4", hash_of(808, 28), 64'h0000_5000_0000_7000, '{200, 8},
+              '{40, 40}, 4);
+    line_case("stride +63 then +65, D 16", hash_of(809, 29), 64'h0000_5000_0000_8000, '{63, 65},
+              '{40, 40}, 16);
+  endtask
+
   task automatic test_run_ahead();
     begin_test();
     pcs.delete();
@@ -807,6 +887,7 @@ module tb_stride;
     test_forwarding();
     test_hysteresis_range();
     test_candidates();
+    test_line_distance();
     test_run_ahead();
     test_reset();
     for (int p = 0; p < 6; p++) test_random(p);
