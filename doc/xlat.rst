@@ -10,7 +10,8 @@ goes to the L2 TLB. Every candidate that is not forwarded is counted once,
 and every value read of the current context gets exactly one request or one
 drop notice.
 
-The unit is split into four modules.
+The unit is built from six modules, one per file in ``rtl/``, with every port
+connected by name.
 
 .. list-table::
    :header-rows: 1
@@ -19,14 +20,27 @@ The unit is split into four modules.
    * - Module
      - Contents
    * - ``mpf_xlat``
-     - Input flags, arbitration, checks, output register, notices, counts
+     - Translation generation and flush outputs, miss queue replay, output
+       register, notice queue, stale backlog and counts. Instantiates the
+       others.
+   * - ``mpf_xlat_arb``
+     - Candidate words and their address flags, the four candidate queues,
+       fixed-priority arbitration and the candidate select
+   * - ``mpf_xlat_check``
+     - Checks 1 to 9 on the selected candidate, its outcome (forward, park
+       or drop), queue pop and notice reason
    * - ``mpf_xlat_queue``
      - Multi-push shift queue with optional bypass, used for the four
        candidate queues and the notice queue
    * - ``mpf_xlat_utlb``
      - Micro-TLB: CAM lookup, fill and replacement
    * - ``mpf_xlat_missq``
-     - Miss queue, walk slots, walk request register, response matching
+     - Miss queue, walk slots, walk request register, response matching,
+       ``m_tlb_req`` and ``m_tlb_rsp``
+
+The layout of the candidate word is private to ``mpf_xlat_arb``, which hands
+the selected candidate out as separate fields. The miss queue word is packed
+and unpacked in ``mpf_xlat``.
 
 Candidate queues
 ----------------
@@ -390,7 +404,9 @@ Counters
 Assertions
 ----------
 
-``rtl/sva/mpf_xlat_checker.sv`` is bound to ``mpf_xlat``.
+``rtl/sva/mpf_xlat_checker.sv`` is bound to ``mpf_xlat``. The individual
+check results it reads (``gen_ok``, ``enable_ok``, ``canon_ok``, ``page_ok``,
+``word_ok``) are taken from ``u_check`` by hierarchical reference in the bind.
 
 .. list-table::
    :header-rows: 1

@@ -26,6 +26,8 @@ rtl/mpf_chase.v
 rtl/mpf_xlat_queue.v
 rtl/mpf_xlat_utlb.v
 rtl/mpf_xlat_missq.v
+rtl/mpf_xlat_arb.v
+rtl/mpf_xlat_check.v
 rtl/mpf_xlat.v
 rtl/mpf_req_filter.v
 rtl/mpf_req.v

@@ -97,17 +97,6 @@ module mpf_xlat (
     output wire [`MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] m_cnt_inc
 );
 
-
-  // candidate word in the source queues
-  localparam integer CAND_NULL = 48;
-  localparam integer CAND_CANON = 49;
-  localparam integer CAND_CROSS = 50;
-  localparam integer CAND_OWNER_GEN = 51;
-  localparam integer CAND_OWNER = CAND_OWNER_GEN + `MPF_CHASE_GEN_W;
-  localparam integer CAND_PF_ID = CAND_OWNER + `MPF_CHASE_IDX_W;
-  localparam integer CAND_GEN = CAND_PF_ID + `MPF_PF_ID_W;
-  localparam integer CAND_W = CAND_GEN + `MPF_GEN_W;
-
   // parked word in the miss queue, page number kept beside it
   localparam integer OFFSET_W = `MPF_PAGE_OFF_W - 3;
   localparam integer MISS_TYPE = OFFSET_W;
@@ -132,91 +121,36 @@ module mpf_xlat (
   localparam integer BACKLOG_W = 6;
   localparam [BACKLOG_W-1:0] BACKLOG_EMIT_MAX = 6'd5;
 
-  localparam integer VPN_LSB = `MPF_PAGE_OFF_W;
-  localparam integer VPN_MSB = `MPF_CANON_MSB;
-
-  // input word
-  function [CAND_W-1:0] pack_cand;
-    input [VPN_MSB:0] va;
-    input canon;
-    input null_page;
-    input crossing;
-    input [`MPF_PF_ID_W-1:0] pf_id;
-    input [`MPF_CHASE_IDX_W-1:0] owner;
-    input [`MPF_CHASE_GEN_W-1:0] owner_gen;
-    input [`MPF_GEN_W-1:0] gen;
-    begin
-      pack_cand = {gen, pf_id, owner, owner_gen, crossing, canon, null_page, va};
-    end
-  endfunction
-
-  // bits 63:47 all equal
-  function canonical;
-    input [`MPF_VA_W-1:VPN_MSB] high;
-    begin
-      canonical = (&high) || !(|high);
-    end
-  endfunction
-
-  // bytes of a value read past its aligned 8-byte word
-  function crosses_word;
-    input [1:0] size;
-    input [2:0] offset;
-    begin
-      case (size)
-        2'd0: crosses_word = 1'b0;
-        2'd1: crosses_word = offset == 3'd7;
-        2'd2: crosses_word = offset[2] && (offset[1:0] != 2'd0);
-        default: crosses_word = offset != 3'd0;
-      endcase
-    end
-  endfunction
-
   // context and tgen
   reg [`MPF_TGEN_W-1:0] tgen_reg;
   reg flush_reg;
   reg xlat_en_reg;
   reg xlat_off_reg;
 
-  // source queues
-  wire [CAND_W-1:0] vread_word;
-  wire [CAND_W-1:0] chase_word;
-  wire [`MPF_REC_LANES*CAND_W-1:0] direct_word;
-  wire [CAND_W-1:0] stride_word;
+  // candidates and checks
   wire vread_drop;
   wire chase_drop;
   wire [`MPF_REC_LANES-1:0] direct_drop;
   wire stride_drop;
-  wire vread_head_valid;
-  wire chase_head_valid;
-  wire direct_head_valid;
-  wire stride_head_valid;
-  wire [CAND_W-1:0] vread_head;
-  wire [CAND_W-1:0] chase_head;
-  wire [CAND_W-1:0] direct_head;
-  wire [CAND_W-1:0] stride_head;
   wire [QUEUE_COUNT_W-1:0] vread_count;
   wire [QUEUE_COUNT_W-1:0] chase_count;
   wire [QUEUE_COUNT_W-1:0] direct_count;
   wire [QUEUE_COUNT_W-1:0] stride_count;
-
-  // arbitration and checks
+  wire cand_valid;
   wire pick_vread;
   wire pick_chase;
   wire pick_direct;
   wire pick_stride;
-  wire check_valid;
-  wire [CAND_W-1:0] cand;
-  wire [`MPF_VPN_W-1:0] cand_vpn;
-  wire [`MPF_GEN_W-1:0] cand_gen;
-  wire [`MPF_PF_ID_W-1:0] cand_pf_id;
   wire [`MPF_REQ_TYPE_W-1:0] cand_type;
-  wire gen_ok;
-  wire enable_ok;
-  wire canon_ok;
-  wire page_ok;
-  wire word_ok;
-  wire pre_ok;
+  wire [`MPF_VPN_W-1:0] cand_vpn;
+  wire [OFFSET_W-1:0] cand_offset;
+  wire cand_canon;
+  wire cand_null;
+  wire cand_cross;
+  wire [`MPF_PF_ID_W-1:0] cand_pf_id;
+  wire [`MPF_CHASE_IDX_W-1:0] cand_owner;
+  wire [`MPF_CHASE_GEN_W-1:0] cand_owner_gen;
+  wire [`MPF_GEN_W-1:0] cand_gen;
   wire check_stale;
   wire check_disabled;
   wire check_xlat_off;
@@ -226,12 +160,11 @@ module mpf_xlat (
   wire check_fault;
   wire check_perm;
   wire check_missq;
-  wire check_forward;
   wire check_park;
   wire check_drop;
   wire check_take;
   wire check_pop;
-  reg [`MPF_NOTE_W-1:0] check_reason;
+  wire [`MPF_NOTE_W-1:0] check_reason;
 
   // micro-TLB
   wire tlb_hit;
@@ -309,11 +242,9 @@ module mpf_xlat (
   wire [NOTE_COUNT_W-1:0] note_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The load sign does not change the bytes read, and execute permission does not
-  // matter to a data prefetch. The high bits of a direct address are checked in the link.
+  // execute permission does not matter to a data prefetch
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] port_unused = {s_vread_funct3[2], m_tlb_rsp_x};
-  wire [`MPF_REC_LANES*(`MPF_VA_W-VPN_MSB-1)-1:0] direct_high_unused;
+  wire rsp_x_unused = m_tlb_rsp_x;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar g;
@@ -336,208 +267,107 @@ module mpf_xlat (
   // A fall of the translation enable withdraws the mpf_req output queue on the flush
   // line without a new generation, which is how mpf_req tells the two events apart.
   assign m_flush = flush_reg || xlat_off_reg;
-  assign m_tgen = tgen_reg;
+  assign m_tgen  = tgen_reg;
 
-  // source queues
-  assign vread_word = pack_cand(
-      s_vread_va[VPN_MSB:0],
-      s_vread_va_ok && canonical(
-          s_vread_va[`MPF_VA_W-1:VPN_MSB]
-      ),
-      s_vread_va[VPN_MSB:VPN_LSB] == {`MPF_VPN_W{1'b0}},
-      crosses_word(
-          s_vread_funct3[1:0], s_vread_va[2:0]
-      ),
-      {`MPF_PF_ID_W{1'b0}},
-      s_vread_owner,
-      s_vread_owner_gen,
-      s_vread_gen
+  // candidates, arbitration and checks
+  mpf_xlat_arb u_arb (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (ctx_switch),
+      .hold             (ctx_switch),
+      .ctrl_l1_en       (ctrl_l1_en),
+      .s_vread_valid    (s_vread_valid),
+      .s_vread_va       (s_vread_va),
+      .s_vread_va_ok    (s_vread_va_ok),
+      .s_vread_funct3   (s_vread_funct3),
+      .s_vread_owner    (s_vread_owner),
+      .s_vread_owner_gen(s_vread_owner_gen),
+      .s_vread_gen      (s_vread_gen),
+      .s_chase_valid    (s_chase_valid),
+      .s_chase_va       (s_chase_va),
+      .s_chase_va_ok    (s_chase_va_ok),
+      .s_chase_pf_id    (s_chase_pf_id),
+      .s_chase_gen      (s_chase_gen),
+      .s_direct_valid   (s_direct_valid),
+      .s_direct_va      (s_direct_va),
+      .s_direct_va_ok   (s_direct_va_ok),
+      .s_direct_canon   (s_direct_canon),
+      .s_direct_null    (s_direct_null),
+      .s_direct_pf_id   (s_direct_pf_id),
+      .s_direct_gen     (s_direct_gen),
+      .s_stride_valid   (s_stride_valid),
+      .s_stride_va      (s_stride_va),
+      .s_stride_va_ok   (s_stride_va_ok),
+      .s_stride_pf_id   (s_stride_pf_id),
+      .s_stride_gen     (s_stride_gen),
+      .m_valid          (cand_valid),
+      .m_pop            (check_pop),
+      .m_pick_vread     (pick_vread),
+      .m_pick_chase     (pick_chase),
+      .m_pick_direct    (pick_direct),
+      .m_pick_stride    (pick_stride),
+      .m_type           (cand_type),
+      .m_vpn            (cand_vpn),
+      .m_offset         (cand_offset),
+      .m_canon          (cand_canon),
+      .m_null           (cand_null),
+      .m_cross          (cand_cross),
+      .m_pf_id          (cand_pf_id),
+      .m_owner          (cand_owner),
+      .m_owner_gen      (cand_owner_gen),
+      .m_gen            (cand_gen),
+      .vread_drop       (vread_drop),
+      .chase_drop       (chase_drop),
+      .direct_drop      (direct_drop),
+      .stride_drop      (stride_drop),
+      .vread_count      (vread_count),
+      .chase_count      (chase_count),
+      .direct_count     (direct_count),
+      .stride_count     (stride_count)
   );
 
-  assign chase_word = pack_cand(
-      s_chase_va[VPN_MSB:0],
-      s_chase_va_ok && canonical(
-          s_chase_va[`MPF_VA_W-1:VPN_MSB]
-      ),
-      s_chase_va[VPN_MSB:VPN_LSB] == {`MPF_VPN_W{1'b0}},
-      1'b0,
-      s_chase_pf_id,
-      {`MPF_CHASE_IDX_W{1'b0}},
-      {`MPF_CHASE_GEN_W{1'b0}},
-      s_chase_gen
-  );
-
-  // the link's direct buffer sends its address checks from flops
-  generate
-    for (g = 0; g < `MPF_REC_LANES; g = g + 1) begin : g_direct_word
-      assign direct_high_unused[g*(`MPF_VA_W-VPN_MSB-1)+:`MPF_VA_W-VPN_MSB-1] =
-          s_direct_va[g*`MPF_VA_W+VPN_MSB+1+:`MPF_VA_W-VPN_MSB-1];
-      assign direct_word[g*CAND_W+:CAND_W] = pack_cand(
-          s_direct_va[g*`MPF_VA_W+:VPN_MSB+1],
-          s_direct_va_ok[g] && s_direct_canon[g],
-          s_direct_null[g],
-          1'b0,
-          s_direct_pf_id[g*`MPF_PF_ID_W+:`MPF_PF_ID_W],
-          {`MPF_CHASE_IDX_W{1'b0}},
-          {`MPF_CHASE_GEN_W{1'b0}},
-          s_direct_gen[g*`MPF_GEN_W+:`MPF_GEN_W]
-      );
-    end
-  endgenerate
-
-  assign stride_word = pack_cand(
-      s_stride_va[VPN_MSB:0],
-      s_stride_va_ok && canonical(
-          s_stride_va[`MPF_VA_W-1:VPN_MSB]
-      ),
-      s_stride_va[VPN_MSB:VPN_LSB] == {`MPF_VPN_W{1'b0}},
-      1'b0,
-      s_stride_pf_id,
-      {`MPF_CHASE_IDX_W{1'b0}},
-      {`MPF_CHASE_GEN_W{1'b0}},
-      s_stride_gen
-  );
-
-  mpf_xlat_queue #(
-      .DEPTH  (`MPF_CAND_QUEUE_DEPTH),
-      .WIDTH  (CAND_W),
-      .LANES  (1),
-      .BYPASS (1),
-      .COUNT_W(QUEUE_COUNT_W)
-  ) u_vread_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (ctx_switch),
-      .s_valid(s_vread_valid),
-      .s_data (vread_word),
-      .s_drop (vread_drop),
-      .m_valid(vread_head_valid),
-      .m_ready(check_pop && pick_vread),
-      .m_data (vread_head),
-      .count  (vread_count)
-  );
-
-  mpf_xlat_queue #(
-      .DEPTH  (`MPF_CAND_QUEUE_DEPTH),
-      .WIDTH  (CAND_W),
-      .LANES  (1),
-      .BYPASS (1),
-      .COUNT_W(QUEUE_COUNT_W)
-  ) u_chase_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (ctx_switch),
-      .s_valid(s_chase_valid),
-      .s_data (chase_word),
-      .s_drop (chase_drop),
-      .m_valid(chase_head_valid),
-      .m_ready(check_pop && pick_chase),
-      .m_data (chase_head),
-      .count  (chase_count)
-  );
-
-  mpf_xlat_queue #(
-      .DEPTH  (`MPF_CAND_QUEUE_DEPTH),
-      .WIDTH  (CAND_W),
-      .LANES  (`MPF_REC_LANES),
-      .BYPASS (1),
-      .COUNT_W(QUEUE_COUNT_W)
-  ) u_direct_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (ctx_switch),
-      .s_valid(s_direct_valid),
-      .s_data (direct_word),
-      .s_drop (direct_drop),
-      .m_valid(direct_head_valid),
-      .m_ready(check_pop && pick_direct),
-      .m_data (direct_head),
-      .count  (direct_count)
-  );
-
-  mpf_xlat_queue #(
-      .DEPTH  (`MPF_CAND_QUEUE_DEPTH),
-      .WIDTH  (CAND_W),
-      .LANES  (1),
-      .BYPASS (1),
-      .COUNT_W(QUEUE_COUNT_W)
-  ) u_stride_queue (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (ctx_switch),
-      .s_valid(s_stride_valid),
-      .s_data (stride_word),
-      .s_drop (stride_drop),
-      .m_valid(stride_head_valid),
-      .m_ready(check_pop && pick_stride),
-      .m_data (stride_head),
-      .count  (stride_count)
-  );
-
-  // fixed priority, nothing taken in the switch cycle
-  assign pick_vread = vread_head_valid;
-  assign pick_chase = !vread_head_valid && chase_head_valid;
-  assign pick_direct = !vread_head_valid && !chase_head_valid && direct_head_valid;
-  assign pick_stride = !vread_head_valid && !chase_head_valid && !direct_head_valid &&
-      stride_head_valid;
-  assign check_valid = (vread_head_valid || chase_head_valid || direct_head_valid ||
-      stride_head_valid) && !ctx_switch;
-
-  assign cand = ({CAND_W{pick_vread}} & vread_head) | ({CAND_W{pick_chase}} & chase_head) |
-      ({CAND_W{pick_direct}} & direct_head) | ({CAND_W{pick_stride}} & stride_head);
-
-  assign cand_vpn = cand[VPN_MSB:VPN_LSB];
-  assign cand_gen = cand[CAND_GEN+:`MPF_GEN_W];
-  assign cand_pf_id = cand[CAND_PF_ID+:`MPF_PF_ID_W];
-  assign cand_type = pick_vread ? `MPF_REQ_VREAD :
-      (pick_direct && ctrl_l1_en) ? `MPF_REQ_PF_L1 : `MPF_REQ_PF_L2;
-
-  // checks in order
   assign m_dis_pf_id = cand_pf_id;
 
-  assign gen_ok = cand_gen == ctx_gen;
-  assign enable_ok = ctrl_en &&
-      (((pick_vread || pick_chase) && ctrl_chase_en) || (pick_direct && ctrl_direct_en) ||
-       (pick_stride && ctrl_stride_en)) &&
-      !((pick_chase || pick_direct) && cand_pf_id[`MPF_PF_ID_LINK_BIT] && s_dis_disabled);
-  assign canon_ok = cand[CAND_CANON];
-  assign page_ok = !cand[CAND_NULL];
-  assign word_ok = !cand[CAND_CROSS];
+  mpf_xlat_check u_check (
+      .ctrl_en       (ctrl_en),
+      .ctrl_stride_en(ctrl_stride_en),
+      .ctrl_direct_en(ctrl_direct_en),
+      .ctrl_chase_en (ctrl_chase_en),
+      .ctx_gen       (ctx_gen),
+      .xlat_en       (s_ctx_xlat_en),
+      .cand_valid    (cand_valid),
+      .pick_vread    (pick_vread),
+      .pick_chase    (pick_chase),
+      .pick_direct   (pick_direct),
+      .pick_stride   (pick_stride),
+      .cand_gen      (cand_gen),
+      .cand_link     (cand_pf_id[`MPF_PF_ID_LINK_BIT]),
+      .cand_canon    (cand_canon),
+      .cand_null     (cand_null),
+      .cand_cross    (cand_cross),
+      .s_dis_disabled(s_dis_disabled),
+      .tlb_hit       (tlb_hit),
+      .tlb_fault     (tlb_fault),
+      .tlb_perm      (tlb_perm),
+      .missq_full    (missq_full),
+      .out_free      (out_free),
+      .replay_take   (replay_take),
+      .check_stale   (check_stale),
+      .check_disabled(check_disabled),
+      .check_xlat_off(check_xlat_off),
+      .check_noncanon(check_noncanon),
+      .check_null    (check_null),
+      .check_cross   (check_cross),
+      .check_fault   (check_fault),
+      .check_perm    (check_perm),
+      .check_missq   (check_missq),
+      .check_park    (check_park),
+      .check_drop    (check_drop),
+      .check_take    (check_take),
+      .check_pop     (check_pop),
+      .check_reason  (check_reason)
+  );
 
-  assign check_stale = check_valid && !gen_ok;
-  assign check_disabled = check_valid && gen_ok && !enable_ok;
-  assign check_xlat_off = check_valid && gen_ok && enable_ok && !s_ctx_xlat_en;
-  assign check_noncanon = check_valid && gen_ok && enable_ok && s_ctx_xlat_en && !canon_ok;
-  assign check_null = check_valid && gen_ok && enable_ok && s_ctx_xlat_en && canon_ok && !page_ok;
-  assign check_cross = check_valid && gen_ok && enable_ok && s_ctx_xlat_en && canon_ok && page_ok &&
-      !word_ok;
-  assign pre_ok = check_valid && gen_ok && enable_ok && s_ctx_xlat_en && canon_ok && page_ok &&
-      word_ok;
-  assign check_fault = pre_ok && tlb_hit && tlb_fault;
-  assign check_perm = pre_ok && tlb_hit && !tlb_fault && !tlb_perm;
-  assign check_missq = pre_ok && !tlb_hit && missq_full;
-  assign check_forward = pre_ok && tlb_hit && !tlb_fault && tlb_perm;
-  assign check_park = pre_ok && !tlb_hit && !missq_full;
-  assign check_drop = check_valid && !check_forward && !check_park;
-
-  // a hit waits in its queue while the output register is taken
-  assign check_take = check_forward && out_free && !replay_take;
-  assign check_pop = check_valid && (!check_forward || check_take);
-
-  always @* begin
-    check_reason = `MPF_NOTE_OTHER;
-    if (check_noncanon) begin
-      check_reason = `MPF_NOTE_NONCANON;
-    end else if (check_null) begin
-      check_reason = `MPF_NOTE_NULL;
-    end else if (check_cross) begin
-      check_reason = `MPF_NOTE_CROSS;
-    end else if (check_fault) begin
-      check_reason = `MPF_NOTE_FAULT;
-    end else if (check_perm) begin
-      check_reason = `MPF_NOTE_PERM;
-    end
-  end
 
   // micro-TLB
   assign tlb_clear = ctx_switch || s_ctx_flush;
@@ -571,14 +401,7 @@ module mpf_xlat (
       .asid(s_ctx_asid),
       .s_push_valid(check_park),
       .s_push_vpn(cand_vpn),
-      .s_push_data({
-        cand_gen,
-        cand[CAND_OWNER_GEN+:`MPF_CHASE_GEN_W],
-        cand[CAND_OWNER+:`MPF_CHASE_IDX_W],
-        cand_pf_id,
-        cand_type,
-        cand[VPN_LSB-1:3]
-      }),
+      .s_push_data({cand_gen, cand_owner_gen, cand_owner, cand_pf_id, cand_type, cand_offset}),
       .full(missq_full),
       .count(missq_count),
       .m_head_valid(head_valid),
@@ -670,12 +493,12 @@ module mpf_xlat (
       out_type_reg      <= cand_type;
       out_ppn_reg       <= tlb_ppn;
       out_vpn_reg       <= cand_vpn;
-      out_offset_reg    <= cand[VPN_LSB-1:3];
+      out_offset_reg    <= cand_offset;
       out_pf_id_reg     <= cand_pf_id;
       out_gen_reg       <= cand_gen;
       out_tgen_reg      <= tgen_reg;
-      out_owner_reg     <= cand[CAND_OWNER+:`MPF_CHASE_IDX_W];
-      out_owner_gen_reg <= cand[CAND_OWNER_GEN+:`MPF_CHASE_GEN_W];
+      out_owner_reg     <= cand_owner;
+      out_owner_gen_reg <= cand_owner_gen;
     end
   end
 
@@ -697,10 +520,8 @@ module mpf_xlat (
   assign note_valid[0] = vread_drop && (s_vread_gen == ctx_gen);
   assign note_word[0*NOTE_W+:NOTE_W] = {s_vread_owner, s_vread_owner_gen, `MPF_NOTE_OTHER};
 
-  assign note_valid[1] = check_drop && pick_vread && gen_ok;
-  assign note_word[1*NOTE_W+:NOTE_W] = {
-    cand[CAND_OWNER+:`MPF_CHASE_IDX_W], cand[CAND_OWNER_GEN+:`MPF_CHASE_GEN_W], check_reason
-  };
+  assign note_valid[1] = check_drop && pick_vread && !check_stale;
+  assign note_word[1*NOTE_W+:NOTE_W] = {cand_owner, cand_owner_gen, check_reason};
 
   assign note_valid[2] = replay_drop && head_vread && (head_word[MISS_GEN+:`MPF_GEN_W] == ctx_gen);
   assign note_word[2*NOTE_W+:NOTE_W] = {

@@ -9,7 +9,8 @@ cd "$root"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 -j 0 \
   --x-initial unique --x-assign unique \
   -Irtl --Mdir "$build/obj" --top-module tb_xlat -o tb_xlat \
-  rtl/mpf_xlat_queue.v rtl/mpf_xlat_utlb.v rtl/mpf_xlat_missq.v rtl/mpf_xlat.v \
+  rtl/mpf_xlat_queue.v rtl/mpf_xlat_utlb.v rtl/mpf_xlat_missq.v rtl/mpf_xlat_arb.v \
+  rtl/mpf_xlat_check.v rtl/mpf_xlat.v \
   rtl/sva/mpf_xlat_checker.sv dv/unit/xlat/tb_xlat.sv >"$build/build.log" 2>&1 || {
   tail -n 30 "$build/build.log"
   echo "0 passed, 1 failed"
