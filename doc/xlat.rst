@@ -486,27 +486,53 @@ counters must equal the model's reasons exactly.
 Synthesis
 ---------
 
-``make synth-unit UNIT=xlat`` with the flow's default (flattened) settings,
-at the slow corner before placement, on the RTL of commit ``70806ef``.
-Yosys took 135 s of CPU time, so the unit maps without trouble.
+The figures below are from ``make synth-unit UNIT=xlat`` at the slow corner
+before placement. The first column is an earlier run with the flow's
+flattened mapping. ``syn/config.mk`` now keeps the module hierarchy, and the
+flow flattens the modules under its size threshold, so ``mpf_xlat_arb`` and
+``mpf_xlat_check`` are mapped together with ``mpf_xlat`` while the queues,
+the micro-TLB and the miss queue are mapped on their own. The second column
+is the RTL with the direct candidate flags and before the split into
+``mpf_xlat_arb`` and ``mpf_xlat_check``, the third is the RTL after it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 28 24 24 24
 
    * - Figure
-     - Value
+     - ``70806ef``, flattened
+     - ``df59cc8``
+     - ``b673dea``
    * - Standard cells
      - 19,206
-   * - Area
-     - 2,723.8 um2
-   * - Worst setup slack
-     - +545 ps (``s_direct_valid[1]`` to ``m_cnt_inc``)
-   * - Total negative slack
-     - 0 ps
-   * - Register to register
-     - +1,143 ps (``u_direct_queue`` count to ``u_notes`` data)
+     - 20,734
+     - 20,441
+   * - Area (um2)
+     - 2,723.8
+     - 3,109.1
+     - 2,919.8
+   * - Worst setup slack (ps)
+     - +545
+     - +452
+     - +326
+   * - Total negative slack (ps)
+     - 0
+     - 0
+     - 0
+   * - Register to register (ps)
+     - +1,143
+     - +653
+     - +620
+   * - Yosys CPU time (s)
+     - 135
+     - 69
+     - 77
 
-Every worst endpoint starts at an input port and its 500 ps budget. The
-translation-off gate added to ``m_xreq_valid`` sits after the output flops and
-does not appear among them.
+In both hierarchical runs the worst endpoints are the notice queue entries,
+reached from an input port with its 500 ps budget (``s_vread_valid`` in the
+second run, ``s_direct_valid[1]`` in the third). The worst
+register-to-register path runs from a candidate queue count through the head
+valid, the source priority and the candidate select into the micro-TLB
+compare, the hit reduction, the check outcome and the notice queue. The split
+does not change the logic, and the differences between the last two columns
+were not traced.
