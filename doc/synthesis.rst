@@ -389,11 +389,36 @@ direct-path latency of 6 cycles are unchanged (``make test-top-latency``).
 In the wrapper the path now has +150 ps, with ``m_valid`` at 446 ps, and its
 worst register-to-register paths are +150 ps into the notice queue, +237 ps
 into the direct queue, +347 ps into the miss queue and +554 ps into the
-output register. The compares add about 290 ps between the buffer inputs and
-the new registers, which is timed from ports in the wrapper. In the link bank
-that logic follows the ``alpha * V + beta`` sums of the third stage, and the
-bank's path into these registers has not been timed. The whole design has
-not been synthesized with this change.
+output register.
+
+The compares add about 290 ps between the buffer inputs and the new
+registers. In the link bank they follow the ``alpha * V + beta`` sums of the
+third stage, so the flow of ``make synth-unit UNIT=link_bank`` was run on the
+RTL of ``df59cc8`` to time the bank's side. Its worst register-to-register
+path is the hop-line compare, which waits for the choice of the self slot and
+the selection of its sum before the 58-bit compare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Registers in ``u_direct``
+     - Worst slack from a bank register (ps)
+   * - ``kill_match_reg`` (hop line)
+     - +199
+   * - ``same_line_reg`` (lower slots)
+     - +323
+   * - ``canon_reg``
+     - +405
+   * - ``null_reg``
+     - +468
+   * - ``va_reg``, unchanged by the move
+     - +611
+
+Every one of these paths starts at ``s3_forward_reg``. The bank run's worst
+slack, -89 ps, is on the output ``cnt_flip_drop`` with its 500 ps port
+budget, outside the logic that was moved. The whole design has not been
+synthesized with this change.
 
 Reduced configuration
 ---------------------
