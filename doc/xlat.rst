@@ -111,8 +111,8 @@ cycle N+1, which is cycle 5 of the direct-path budget.
    * - Cycle
      - Work
    * - arrival
-     - canonical, null-page and crossing flags from the input port, queue
-       write or bypass
+     - canonical, null-page and crossing flags from the input port (direct
+       candidates bring theirs), queue write or bypass
    * - N
      - arbitration, 4:1 candidate select, generation and enable checks, link
        disable query, micro-TLB CAM (16 x 36-bit compare) and PPN select,
