@@ -371,10 +371,10 @@ times were as follows.
      - Notice queue admission over four lanes, placement and data select
      - 2,838
 
-The notice queue is the end of the path, but every queue pop, the miss queue
-write and the output register follow the same arbitration, and they failed in
-the wrapper as well (-257 ps into the direct queue, -149 ps into the miss
-queue).
+The notice queue is the end of the path, but the queue pops and the miss
+queue write follow the same arbitration and failed in the wrapper as well
+(-257 ps into the direct queue, -149 ps into the miss queue). The output
+register had +82 ps.
 
 The line compares and the address checks were moved ahead of the buffer's
 stage register. ``mpf_link_direct`` now registers, beside each slot's VA, the
