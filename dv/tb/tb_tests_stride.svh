@@ -113,15 +113,21 @@ typedef struct {
   int records;
 } stride_load_t;
 
+// Target of a record at a, D lines ahead for a stride shorter than a line.
+function automatic longint unsigned stride_hand_target(longint unsigned va, longint stride, int d);
+  if (stride > -64 && stride < 64) return stride < 0 ? va - 64'(64 * d) : va + 64'(64 * d);
+  return va + 64'(longint'(d) * stride);
+endfunction
+
 // Prefetches of one load PC by hand, with no table conflict: the fifth record is the first
-// confident one, and each later one prefetches when its target line differs from the line
-// of a + (D - 1) * stride.
+// confident one, and each later one prefetches when its target line differs from the line of
+// its target less the stride.
 function automatic longint stride_hand_count(stride_load_t load, int d);
   longint count = 0;
   for (int r = 4; r < load.records; r++) begin
     longint unsigned va = load.base + 64'(longint'(r) * load.stride);
-    longint unsigned target = va + 64'(longint'(d) * load.stride);
-    longint unsigned previous = va + 64'(longint'(d - 1) * load.stride);
+    longint unsigned target = stride_hand_target(va, load.stride, d);
+    longint unsigned previous = target - 64'(load.stride);
     if (r == 4 || target >> 6 != previous >> 6) count++;
   end
   return count;
@@ -186,7 +192,8 @@ task automatic stride_check(string name, int d);
   for (int k = 0; k < 43; k++) hand += stride_hand_count(stride_loads[k], d);
   hand += stride_hand_count(stride_twice, d);
   check_end();
-  expect_eq("OB_SUPERSEDED", counter_value[`MPF_CNT_OB_SUPERSEDED], 0);
+  expect_eq("OB_SUPERSEDED against the model", counter_value[`MPF_CNT_OB_SUPERSEDED],
+            mpf_model_counter(`MPF_CNT_OB_SUPERSEDED));
   expect_eq("model stride candidates against the hand count", mpf_model_stat(StatExpected + 3),
             hand);
   expect_eq("stride prefetches issued or dropped", issued[`MPF_REQ_PF_L2] + candidate_drops(),
@@ -232,7 +239,8 @@ task automatic test_stride_switch();
   push_switch(2);
   stride_push(StrideRounds / 2, StrideRounds / 2);
   check_end();
-  expect_eq("OB_SUPERSEDED", counter_value[`MPF_CNT_OB_SUPERSEDED], 0);
+  expect_eq("OB_SUPERSEDED against the model", counter_value[`MPF_CNT_OB_SUPERSEDED],
+            mpf_model_counter(`MPF_CNT_OB_SUPERSEDED));
   $display("MEASURE stride_switch: %0d stride prefetches expected, %0d issued, %0d dropped",
            mpf_model_stat(StatExpected + 3), issued[`MPF_REQ_PF_L2], candidate_drops());
   check_stride_pcs("stride_switch", 44);
