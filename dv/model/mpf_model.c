@@ -362,22 +362,29 @@ typedef struct {
   int way;
 } verdict_t;
 
+// a stride shorter than a line counts its distance in lines
+static i128 stride_target(uint64_t va, int64_t stride, int d) {
+  if (stride > -64 && stride < 64) return (i128)(int64_t)va + (i128)(stride < 0 ? -64 : 64) * d;
+  return (i128)(int64_t)va + (i128)d * stride;
+}
+
 // The line check of an eligible record needs the previous record's eligibility, which is
 // unknown while the run-ahead flag may be changing, and then the candidate is only allowed.
 static void stride_candidate(verdict_t *v, const record_t *r, stride_entry_t *e, int expected) {
   int pf_id = v->set << 2 | v->way;
   for (int d = 1; d <= 16; d++) {
-    i128 target = (i128)(int64_t)r->va + (i128)d * v->stride;
+    i128 target = stride_target(r->va, v->stride, d);
     if (!fits64(target)) continue;
     allow_cand(REQ_PF_L2, (uint64_t)target, pf_id);
     if (d == m.d) *map_find(&m.allowed, cand_key(m.epoch, REQ_PF_L2, ((uint64_t)target >> 6) & ((1ull << 58) - 1), pf_id)) |= ALLOWED_AT_D;
   }
-  uint64_t target = (uint64_t)((i128)(int64_t)r->va + (i128)m.d * v->stride);
-  uint64_t previous = (uint64_t)((i128)(int64_t)r->va + (i128)(m.d - 1) * v->stride);
+  i128 full = stride_target(r->va, v->stride, m.d);
+  uint64_t target = (uint64_t)full;
+  uint64_t previous = (uint64_t)(full - v->stride);
   int repeat = e->eligible && e->d == m.d && target >> 6 == previous >> 6;
   if (repeat && e->eligible_known) return;
   if (expected && e->eligible_known && m.strict_stride && m.cycle >= m.d_unsure_until) {
-    expect_checked(SRC_STRIDE, REQ_PF_L2, (i128)(int64_t)r->va + (i128)m.d * v->stride, pf_id);
+    expect_checked(SRC_STRIDE, REQ_PF_L2, full, pf_id);
     m.pc_stat[m.pc_current].expected++;
   } else {
     m.optional++;
