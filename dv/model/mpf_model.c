@@ -8,6 +8,8 @@
 #define UNSURE_CYCLES 8
 #define HOP_CHAIN_MAX 64
 #define OB_ENTRIES 16
+#define OB_INSTANCE_MAX 4
+#define TIMED_MAX 2048
 #define K_RANGE 16
 #define D_WINDOW 512
 #define ALLOWED_AT_D (1ull << 40)
@@ -32,7 +34,15 @@ typedef struct {
   uint16_t consumer;
   uint64_t va;
   int staged;
+  uint64_t seq;
 } obs_t;
+
+// a buffer entry that the RTL still holds after the model has let it go, and the cycle in
+// which the op that takes it frees it (0 for none)
+typedef struct {
+  uint64_t seq;
+  uint64_t run;
+} timed_obs_t;
 
 typedef struct {
   uint64_t pc;
@@ -129,6 +139,15 @@ static struct {
 
   obs_t ob[OB_ENTRIES + 2];
   int ob_count;
+  uint64_t ob_seq;
+
+  // bank timing of the link ops, for the stale entries of a context switch
+  uint64_t bank_run[2];
+  const record_t *bypass[2];
+  timed_obs_t freeing[TIMED_MAX];
+  int freeing_count;
+  timed_obs_t stale[TIMED_MAX];
+  int stale_count;
 
   stride_entry_t stride[64][4];
   uint64_t use_count;
@@ -460,17 +479,94 @@ static void ob_remove(int index) {
   m.ob_count--;
 }
 
+// Ops run in the RTL one per bank and cycle, the oldest integer record of a bank at once when
+// the bank is idle and the others from its queue. The queue is taken as never full.
+static uint64_t op_run_cycle(const record_t *r) {
+  int bank = r->hash & 1;
+  uint64_t run = m.cycle + 4;
+  if (m.bypass[bank] == r && m.bank_run[bank] <= m.cycle + 1) run = m.cycle + 2;
+  if (run <= m.bank_run[bank]) run = m.bank_run[bank] + 1;
+  m.bank_run[bank] = run;
+  return run;
+}
+
+static void timed_push(timed_obs_t *list, int *count, uint64_t seq, uint64_t run) {
+  if (*count == TIMED_MAX) {
+    memmove(&list[0], &list[1], (TIMED_MAX - 1) * sizeof(timed_obs_t));
+    (*count)--;
+  }
+  list[*count].seq = seq;
+  list[(*count)++].run = run;
+}
+
+// entries whose op has run by the given cycle are free in the RTL too
+static void timed_trim(timed_obs_t *list, int *count, uint64_t cycle) {
+  int kept = 0;
+  for (int i = 0; i < *count; i++)
+    if (!(list[i].run && list[i].run <= cycle)) list[kept++] = list[i];
+  *count = kept;
+}
+
+// A switch frees the stale entries of the switch before, counting those whose op is still
+// queued. The buffer as the RTL holds it becomes stale: the model's entries, which no op of
+// the old generation takes, and those that queued ops have yet to free.
+static void ob_switch(void) {
+  for (int i = 0; i < m.stale_count; i++)
+    if (m.stale[i].run > m.cycle) m.counter[CNT_DROP_OB_EXPIRE]++;
+  m.stale_count = 0;
+  timed_trim(m.freeing, &m.freeing_count, m.cycle ? m.cycle - 1 : 0);
+  for (int i = 0; i < m.ob_count; i++) timed_push(m.stale, &m.stale_count, m.ob[i].seq, 0);
+  for (int i = 0; i < m.freeing_count; i++) timed_push(m.stale, &m.stale_count, m.freeing[i].seq, m.freeing[i].run);
+  m.freeing_count = 0;
+  m.ob_count = 0;
+  for (int i = 1; i < m.stale_count; i++)
+    for (int j = i; j > 0 && m.stale[j].seq < m.stale[j - 1].seq; j--) {
+      timed_obs_t t = m.stale[j];
+      m.stale[j] = m.stale[j - 1];
+      m.stale[j - 1] = t;
+    }
+}
+
+// a new entry takes the place of the oldest stale one when the buffer is full
+static void ob_make_room(void) {
+  if (!m.stale_count || m.stale_count + m.ob_count + m.freeing_count < OB_ENTRIES) return;
+  if (m.stale[0].run) m.counter[CNT_DROP_OB_EXPIRE]++;
+  memmove(&m.stale[0], &m.stale[1], (m.stale_count - 1) * sizeof(timed_obs_t));
+  m.stale_count--;
+}
+
+// A newer observation of the same instance and consumer replaces the older, a fifth of one
+// instance supersedes the oldest of its four, and a full buffer expires its oldest entry.
 static void ob_insert(const obs_t *o) {
+  int grows = 1;
   for (int i = 0; i < m.ob_count; i++)
     if (m.ob[i].hash == o->hash && m.ob[i].stamp == o->stamp && m.ob[i].consumer == o->consumer) {
       ob_remove(i);
+      grows = 0;
       break;
     }
+  if (grows) {
+    int oldest = -1;
+    int count = 0;
+    for (int i = 0; i < m.ob_count; i++)
+      if (m.ob[i].hash == o->hash && m.ob[i].stamp == o->stamp) {
+        if (oldest < 0) oldest = i;
+        count++;
+      }
+    if (count >= OB_INSTANCE_MAX) {
+      ob_remove(oldest);
+      m.counter[CNT_OB_SUPERSEDED]++;
+      grows = 0;
+    }
+  }
   if (m.ob_count == OB_ENTRIES) {
     ob_remove(0);
     m.counter[CNT_DROP_OB_EXPIRE]++;
+    grows = 0;
   }
-  m.ob[m.ob_count++] = *o;
+  if (grows) ob_make_room();
+  m.ob[m.ob_count] = *o;
+  m.ob[m.ob_count++].seq = ++m.ob_seq;
 }
 
 // link table
@@ -655,9 +751,12 @@ static void link_op(const record_t *r, const verdict_t *v) {
     if (m.ob[i].hash == r->hash) pending = 1;
   if (!e->valid && !pending) return;
   op_begin();
+  uint64_t run = op_run_cycle(r);
 
+  // a self-observation is lost when the op allocates or skips the entry
   if (!e->valid || e->tag != tag) {
     if (!pending) return;
+    if (self_obs) m.counter[CNT_DROP_OB_PURGE]++;
     if (e->valid && e->hyst) {
       e->hyst = 0;
       return;
@@ -686,6 +785,7 @@ static void link_op(const record_t *r, const verdict_t *v) {
   for (int i = 0; i < m.ob_count;) {
     if (m.ob[i].hash == r->hash) {
       visible++;
+      if (!m.ob[i].staged && run > m.cycle + 2) timed_push(m.freeing, &m.freeing_count, m.ob[i].seq, run);
       ob_remove(i);
     } else {
       i++;
@@ -827,6 +927,8 @@ void mpf_model_reset(void) {
   m.k_max = 16;
   m.debug = getenv("MPF_MODEL_DEBUG") != NULL;
   unl_reset();
+  shadow_reset();
+  if (getenv("MPF_MODEL_OB_CHECK")) shadow_enable();
 }
 
 void mpf_model_config(int ctrl, int d, int strict_stride) {
@@ -855,7 +957,8 @@ void mpf_model_group(int64_t cycle, int ctx_switch) {
     m.epoch++;
     m.last_switch = m.cycle;
     dt_clear();
-    m.ob_count = 0;
+    ob_switch();
+    shadow_switch();
     unl_switch();
   }
   m.rec_count = 0;
@@ -945,6 +1048,9 @@ void mpf_model_group_end(void) {
   // The ops of a group free their observations before the group's own observations are
   // written, and an op sees the observation of an older lane of its group, staged beside the
   // buffer. A staged observation that the op takes or purges is never written.
+  m.bypass[0] = m.bypass[1] = NULL;
+  for (int i = m.rec_count - 1; i >= 0; i--)
+    if (m.rec[i].is_int) m.bypass[m.rec[i].hash & 1] = &m.rec[i];
   for (int i = 0; i < m.rec_count; i++) {
     m.pc_current = pc_stat_index(m.rec[i].pc);
     m.pc_stat[m.pc_current].records++;
@@ -961,6 +1067,16 @@ void mpf_model_group_end(void) {
     }
   }
 
+  shadow_record_t shadow_rec[2];
+  for (int i = 0; i < m.rec_count; i++) {
+    const record_t *r = &m.rec[i];
+    shadow_record_t t = {r->hash, r->stamp, r->value, r->is_int, r->obs.valid, r->obs.hash, r->obs.stamp, r->obs.consumer, r->obs.va};
+    shadow_rec[i] = t;
+  }
+  shadow_group(shadow_rec, m.rec_count);
+
+  timed_trim(m.stale, &m.stale_count, m.cycle + 2);
+  timed_trim(m.freeing, &m.freeing_count, m.cycle + 2);
   obs_t staged[2];
   int staged_count = 0;
   for (int i = 0; i < m.ob_count;) {
@@ -1092,3 +1208,10 @@ void mpf_model_dump_missing(int limit) {
     limit--;
   }
 }
+
+// the unbounded buffer check, also on with MPF_MODEL_OB_CHECK set
+void mpf_model_ob_check(void) { shadow_enable(); }
+
+int64_t mpf_model_ob_check_stat(int which) { return shadow_stat(which); }
+
+int64_t mpf_model_unl_stat(int which) { return unl_stat(which); }

@@ -28,6 +28,7 @@ typedef __int128 i128;
 #define CNT_DROP_RECORD 0
 #define CNT_DROP_OB_EXPIRE 1
 #define CNT_DROP_OB_PURGE 2
+#define CNT_OB_SUPERSEDED 4
 #define CNT_LOADS 33
 #define CNT_RECORDS 34
 #define CNT_OBS_RECOGNIZED 35
@@ -80,6 +81,27 @@ void unl_switch(void);
 void unl_lane(uint64_t pc, uint32_t insn, int priv, uint64_t va, uint64_t value);
 uint64_t unl_l_count(void);
 uint64_t unl_consumers(void);
+int64_t unl_stat(int which);
+
+// link tables trained with an unbounded observation buffer, with and without the limit per
+// producer instance
+typedef struct {
+  uint16_t hash;
+  uint16_t stamp;
+  uint64_t value;
+  int is_int;
+  int obs_valid;
+  uint16_t obs_hash;
+  uint16_t obs_stamp;
+  uint16_t obs_consumer;
+  uint64_t obs_va;
+} shadow_record_t;
+
+void shadow_reset(void);
+void shadow_enable(void);
+void shadow_switch(void);
+void shadow_group(const shadow_record_t *rec, int count);
+int64_t shadow_stat(int which);
 
 // functions called from the testbench
 void mpf_env_clear(int seed);
@@ -106,6 +128,9 @@ int64_t mpf_model_pc_stat(int index, int which);
 void mpf_model_op_window(void);
 int mpf_model_chase_take(int64_t *va, int *kind, int *pf_id);
 int64_t mpf_model_chase_op(void);
+void mpf_model_ob_check(void);
+int64_t mpf_model_ob_check_stat(int which);
+int64_t mpf_model_unl_stat(int which);
 
 #ifdef __cplusplus
 }

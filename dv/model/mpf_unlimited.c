@@ -16,6 +16,8 @@ typedef struct {
 typedef struct {
   i128 beta[4];
   int q[4];
+  uint64_t producer;
+  uint64_t l_count;
 } unl_link_t;
 
 static struct {
@@ -54,6 +56,7 @@ static void unl_observe(const unl_chain_t *producer, uint64_t consumer_pc, uint6
       u.link = (unl_link_t *)realloc(u.link, u.link_size * sizeof(unl_link_t));
     }
     memset(&u.link[u.link_count], 0, sizeof(unl_link_t));
+    u.link[u.link_count].producer = producer->pc;
     *slot = ++u.link_count;
   }
   unl_link_t *link = &u.link[*slot - 1];
@@ -71,7 +74,10 @@ static void unl_observe(const unl_chain_t *producer, uint64_t consumer_pc, uint6
       link->beta[i] = beta;
     }
   }
-  if (recognized) u.l_count++;
+  if (recognized) {
+    u.l_count++;
+    link->l_count++;
+  }
   if (!fresh && mismatch && !link->q[0] && !link->q[1] && !link->q[2] && !link->q[3]) {
     uint64_t *select = map_insert(&u.select, consumer_pc + 1);
     *select ^= 1;
@@ -123,5 +129,44 @@ void unl_lane(uint64_t pc, uint32_t insn, int priv, uint64_t va, uint64_t value)
     for (int i = 0; i < count && i < 2; i++) u.dt[d.rd][i] = pool[i];
   } else if (d.cls == INSN_NLD) {
     memset(u.dt[d.rd], 0, sizeof(u.dt[d.rd]));
+  }
+}
+
+static int by_producer_then_count(const void *a, const void *b) {
+  const unl_link_t *x = (const unl_link_t *)a;
+  const unl_link_t *y = (const unl_link_t *)b;
+  if (x->producer != y->producer) return x->producer < y->producer ? -1 : 1;
+  if (x->l_count != y->l_count) return x->l_count > y->l_count ? -1 : 1;
+  return 0;
+}
+
+// The L set as a table of four consumers per producer could hold it at best: each producer
+// keeps the four consumers with the most members. Asked for 0 the L set, 1 its part within
+// four consumers, 2 the producers with more than four consumers, 3 their consumers beyond four.
+int64_t unl_stat(int which) {
+  unl_link_t *sorted = (unl_link_t *)malloc((u.link_count ? u.link_count : 1) * sizeof(unl_link_t));
+  uint64_t within = 0;
+  uint64_t producers = 0;
+  uint64_t beyond = 0;
+  if (u.link_count) memcpy(sorted, u.link, u.link_count * sizeof(unl_link_t));
+  qsort(sorted, u.link_count, sizeof(unl_link_t), by_producer_then_count);
+  for (uint64_t i = 0, rank = 0; i < u.link_count; i++) {
+    rank = (i > 0 && sorted[i].producer == sorted[i - 1].producer) ? rank + 1 : 0;
+    if (rank < 4) within += sorted[i].l_count;
+    if (rank == 4) producers++;
+    if (rank >= 4) beyond++;
+  }
+  free(sorted);
+  switch (which) {
+    case 0:
+      return (int64_t)u.l_count;
+    case 1:
+      return (int64_t)within;
+    case 2:
+      return (int64_t)producers;
+    case 3:
+      return (int64_t)beyond;
+    default:
+      return -1;
   }
 }

@@ -71,6 +71,9 @@ package tb_pkg;
   import "DPI-C" function longint mpf_model_stat(input int which);
   import "DPI-C" function void mpf_model_dump_missing(input int limit);
   import "DPI-C" function void mpf_model_op_window();
+  import "DPI-C" function void mpf_model_ob_check();
+  import "DPI-C" function longint mpf_model_ob_check_stat(input int which);
+  import "DPI-C" function longint mpf_model_unl_stat(input int which);
 
   localparam int PageR = 1;
   localparam int PageX = 2;

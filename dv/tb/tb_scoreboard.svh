@@ -302,15 +302,12 @@ endfunction
 
 // Every expected candidate issued or dropped with a counted reason. A lost link op forms no
 // candidate, so it accounts for between the fewest and the most expected candidates that any
-// model op of the test formed. A lost stride record accounts for at most one stride candidate.
+// model op of the test formed.
 function automatic void check_drop_accounting(bit exact_training);
   longint missing = model_missing();
   longint drops = candidate_drops();
   longint optional = mpf_model_stat(StatOptional);
   longint link_lost = counter_value[`MPF_CNT_DROP_LINK_QUEUE];
-  longint stride_lost = mpf_model_stat(
-      StatExpected + 3
-  ) > 0 ? counter_value[`MPF_CNT_OB_SUPERSEDED] : 0;
   longint op_min = mpf_model_stat(StatOpCandMin);
   longint op_max = mpf_model_stat(StatOpCandMax);
   longint timing_drops;
@@ -323,8 +320,7 @@ function automatic void check_drop_accounting(bit exact_training);
       `MPF_CNT_DROP_MISSQ,
       `MPF_CNT_DROP_TLB_STALE,
       `MPF_CNT_DROP_WITHDRAW,
-      `MPF_CNT_DROP_LINK_QUEUE,
-      `MPF_CNT_OB_SUPERSEDED
+      `MPF_CNT_DROP_LINK_QUEUE
   };
   int fate_counter[7] = '{
       -1,
@@ -336,7 +332,7 @@ function automatic void check_drop_accounting(bit exact_training);
       `MPF_CNT_DROP_PERM
   };
 
-  if (missing > drops + op_max * link_lost + stride_lost) begin
+  if (missing > drops + op_max * link_lost) begin
     fail($sformatf(
          "%0d expected candidates neither issued nor counted (drops %0d, %0d lost ops of %0d to %0d)",
          missing,
@@ -380,6 +376,8 @@ function automatic void check_drop_accounting(bit exact_training);
               `MPF_CNT_DROP_OB_EXPIRE));
     expect_eq("DROP_OB_PURGE", counter_value[`MPF_CNT_DROP_OB_PURGE], mpf_model_counter(
               `MPF_CNT_DROP_OB_PURGE));
+    expect_eq("OB_SUPERSEDED", counter_value[`MPF_CNT_OB_SUPERSEDED], mpf_model_counter(
+              `MPF_CNT_OB_SUPERSEDED));
   end
   $display(
       "RESULT %s: drop accounting: missing %0d, drops %0d, optional %0d, lost ops %0d (%0d to %0d candidates), outcome counters %s",
@@ -407,8 +405,9 @@ task automatic check_end(bit exact_training = 1'b1);
   expect_ge("DROP_RSP_UNMATCHED", counter_value[`MPF_CNT_DROP_RSP_UNMATCHED], l2_bogus_sent);
   expect_ge("DROP_TLB_UNMATCHED", counter_value[`MPF_CNT_DROP_TLB_UNMATCHED], tlb_bogus_sent);
 
-  lost_ops = counter_value[`MPF_CNT_DROP_LINK_QUEUE] + counter_value[`MPF_CNT_OB_SUPERSEDED] +
-        counter_value[`MPF_CNT_DROP_OB_EXPIRE] + mpf_model_counter(`MPF_CNT_DROP_OB_EXPIRE);
+  // a superseded observation is no loss, because the op would not have applied it
+  lost_ops = counter_value[`MPF_CNT_DROP_LINK_QUEUE] + counter_value[`MPF_CNT_DROP_OB_EXPIRE] +
+        mpf_model_counter(`MPF_CNT_DROP_OB_EXPIRE);
   if (exact_training && lost_ops == 0) begin
     expect_eq("OBS_RECOGNIZED", counter_value[`MPF_CNT_OBS_RECOGNIZED], mpf_model_counter(
               `MPF_CNT_OBS_RECOGNIZED));

@@ -328,7 +328,8 @@ task automatic test_one_pc_loop();
     push_insn(CodeBase + 8, op_bne(10, 11));
   end
   check_end();
-  expect_eq("OB_SUPERSEDED", counter_value[`MPF_CNT_OB_SUPERSEDED], 0);
+  expect_eq("OB_SUPERSEDED against the model", counter_value[`MPF_CNT_OB_SUPERSEDED],
+            mpf_model_counter(`MPF_CNT_OB_SUPERSEDED));
   expect_eq("DROP_LINK_QUEUE", counter_value[`MPF_CNT_DROP_LINK_QUEUE], 0);
   expect_ge("stride prefetches", issued[`MPF_REQ_PF_L2], count / 8 - 8);
   $display("MEASURE one_pc_loop: %0d loads in %0d groups", user_loads_driven, groups_driven);
@@ -359,7 +360,8 @@ task automatic test_one_bank_loop();
   end
   check_end();
   expect_eq("DROP_LINK_QUEUE", counter_value[`MPF_CNT_DROP_LINK_QUEUE], 0);
-  expect_eq("OB_SUPERSEDED", counter_value[`MPF_CNT_OB_SUPERSEDED], 0);
+  expect_eq("OB_SUPERSEDED against the model", counter_value[`MPF_CNT_OB_SUPERSEDED],
+            mpf_model_counter(`MPF_CNT_OB_SUPERSEDED));
   $display("MEASURE one_bank_loop: %0d loads in %0d groups", user_loads_driven, groups_driven);
 endtask
 
@@ -1365,6 +1367,38 @@ function automatic void map_trace_pages(int asid);
   end
 endfunction
 
+// The model also trains two link tables with an unbounded observation buffer, one of them
+// keeping four observations per producer instance. They must agree after every op.
+function automatic void kernel_ob_check(string kernel);
+  longint ops = mpf_model_ob_check_stat(0);
+  longint taken = mpf_model_ob_check_stat(1);
+  longint after_op = mpf_model_ob_check_stat(2);
+  longint at_end = mpf_model_ob_check_stat(3);
+  longint superseded = mpf_model_ob_check_stat(4);
+  if (ops < 0) begin
+    fail("unbounded buffer check of the model is off");
+    return;
+  end
+  $display(
+      "MEASURE kernel %s: unbounded buffer with and without four per instance, %0d ops, %0d superseded, %0d ops applying other observations, %0d ops leaving other entries, %0d entries differing at the end",
+      kernel, ops, superseded, taken, after_op, at_end);
+  expect_eq("ops applying other observations with four per instance", taken, 0);
+  expect_eq("ops leaving other entries with four per instance", after_op, 0);
+  expect_eq("entries differing at the end with four per instance", at_end, 0);
+endfunction
+
+// share of the unlimited model's L set that a table of four consumers per producer cannot hold
+function automatic void kernel_four_consumers(string kernel);
+  longint l_set = mpf_model_unl_stat(0);
+  longint kept = mpf_model_unl_stat(1);
+  longint producers = mpf_model_unl_stat(2);
+  longint links = mpf_model_unl_stat(3);
+  real beyond = l_set == 0 ? 0.0 : 100.0 * real'(l_set - kept) / real'(l_set);
+  $display(
+      "MEASURE kernel %s: L set %0d, %0d within the best four consumers of each producer, %0d (%0.1f%%) beyond, %0d producers with more than four consumers, %0d consumer links beyond four",
+      kernel, l_set, kept, l_set - kept, beyond, producers, links);
+endfunction
+
 task automatic test_kernel(string kernel);
   string path;
   int lines;
@@ -1379,17 +1413,23 @@ task automatic test_kernel(string kernel);
     return;
   end
   map_trace_pages(1);
+  mpf_model_ob_check();
   watchdog_limit = 20000;
   check_end(1'b0);
   l_set = mpf_model_stat(StatLSet);
   coverage = l_set == 0 ? 0.0 : 100.0 * real'(counter_value[`MPF_CNT_OBS_RECOGNIZED]) / real'(l_set);
   training_drops = counter_value[`MPF_CNT_DROP_RECORD] + counter_value[`MPF_CNT_DROP_LINK_QUEUE] +
-        counter_value[`MPF_CNT_OB_SUPERSEDED] + counter_value[`MPF_CNT_DROP_OB_EXPIRE];
+        counter_value[`MPF_CNT_DROP_OB_EXPIRE];
   $display(
-      "MEASURE kernel %s: %0d instructions, %0d loads, retire stalls 0, training drops %0d, coverage %0d / %0d = %0.1f%%",
+      "MEASURE kernel %s: %0d instructions, %0d loads, retire stalls 0, training drops %0d, OB_SUPERSEDED %0d (model %0d), coverage %0d / %0d = %0.1f%%",
       kernel, insns_driven, user_loads_driven, training_drops,
+      counter_value[`MPF_CNT_OB_SUPERSEDED], mpf_model_counter(`MPF_CNT_OB_SUPERSEDED),
       counter_value[`MPF_CNT_OBS_RECOGNIZED], l_set, coverage);
   expect_eq("training drops", training_drops, 0);
+  expect_eq("OB_SUPERSEDED against the model", counter_value[`MPF_CNT_OB_SUPERSEDED],
+            mpf_model_counter(`MPF_CNT_OB_SUPERSEDED));
+  kernel_ob_check(kernel);
+  kernel_four_consumers(kernel);
   // a kernel without linear links (dense stride) has no coverage figure and must prefetch by stride
   if (l_set == 0) expect_ge("stride prefetches", counter_value[`MPF_CNT_ISSUE_PF_L2], 1);
   else if (coverage < 85.0) fail($sformatf("coverage %0.1f%% under the 85%% target", coverage));
