@@ -785,7 +785,8 @@ static void link_op(const record_t *r, const verdict_t *v) {
   for (int i = 0; i < m.ob_count;) {
     if (m.ob[i].hash == r->hash) {
       visible++;
-      if (!m.ob[i].staged && run > m.cycle + 2) timed_push(m.freeing, &m.freeing_count, m.ob[i].seq, run);
+      // the RTL writes an older lane's observation unless the op bypasses its queue
+      if (run > m.cycle + 2) timed_push(m.freeing, &m.freeing_count, m.ob[i].staged ? ++m.ob_seq : m.ob[i].seq, run);
       ob_remove(i);
     } else {
       i++;
