@@ -23,9 +23,9 @@ TOP_CHASE := list_switch stride_change
 TOP_TESTS := $(TOP_DIRECTED) $(TOP_CHASE) $(TOP_KERNELS) $(TOP_SYNTHETIC)
 TOP_TIMING := $(patsubst kernel_%,timing_%,$(TOP_KERNELS)) $(patsubst trace_%,timing_%,$(TOP_SYNTHETIC))
 TOP_DROP := drop_pf_l1 drop_addr drop_xlat_wait drop_link_queue drop_ob_expire drop_flip \
-	drop_chase_full drop_chase_evt drop_ort_wait drop_vbuf_full drop_stride_queue drop_cand_queue \
+	drop_chase_full drop_chase_evt drop_ort_wait drop_vbuf_full drop_stride_train drop_cand_queue \
 	drop_cross drop_stale drop_chase_cycle drop_chase_offwalk drop_chase_lifetime drop_queue_stride \
-	switch_burst
+	switch_burst ob_supersede ob_switch_loss self_obs_tag_miss stride_short
 TOP_TESTS += $(TOP_DROP)
 
 # failing tests listed in doc/known_issues.rst, run and reported but kept out of the verdict

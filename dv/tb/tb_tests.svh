@@ -1519,6 +1519,7 @@ function automatic int test_number(string name);
   if (name.len() > 6 && name.substr(0, 5) == "trace_") return 101;
   if (name.len() > 7 && name.substr(0, 6) == "timing_") return 110;
   if (chase_test_number(name) >= 0) return chase_test_number(name);
+  if (ob_test_number(name) >= 0) return ob_test_number(name);
   return drop_test_number(name);
 endfunction
 

@@ -310,22 +310,26 @@ task automatic test_drop_queue_stride();
             model_missing() + mpf_model_stat(StatOptional));
 endtask
 
-// twenty consumers of one producer instance overflow the 16-entry observation buffer
-
+// Five producer instances with eighteen consumers in all, four of each but two of the last,
+// overflow the 16-entry observation buffer before the next round's ops apply them.
 task automatic test_drop_ob_expire();
   int rounds = 12;
-  int consumers = 20;
+  int producers = 5;
+  int consumers = 4;
   start();
   configure(CtrlDirectOnly);
   map_region(1, IndexBase, 64'h1000);
   map_region(1, PoolBase, 64'h40000);
   push_insn(CodeBase - 4, op_lui(10, 0));
   for (int i = 0; i < rounds; i++) begin
-    longint unsigned pointer = PoolBase + 64'h1000 * longint'(rnd(64));
-    push_insn(CodeBase, op_ld(5, 10, 0), 2'b00, IndexBase + 8 * longint'(rnd(512)), pointer);
-    for (int c = 0; c < consumers; c++)
-    push_insn(CodeBase + 64'h100 + 4 * longint'(c), op_ld(20, 5, 8 * c), 2'b00,
-              pointer + 8 * longint'(c), rnd64());
+    for (int j = 0; j < producers; j++) begin
+      longint unsigned pointer = PoolBase + 64'h1000 * longint'(rnd(64));
+      push_insn(CodeBase + 64'h40 * longint'(j), op_ld(5, 10, 8 * j), 2'b00,
+                IndexBase + 64'h100 * longint'(j) + 8 * longint'(rnd(32)), pointer);
+      for (int c = 0; c < (j == producers - 1 ? 2 : consumers); c++)
+      push_insn(CodeBase + 64'h400 + 64'h40 * longint'(j) + 4 * longint'(c), op_ld(20, 5, 8 * c),
+                2'b00, pointer + 8 * longint'(c), rnd64());
+    end
     push_insn(CodeBase + 4, op_addi(10, 10, 8));
     push_idle(6);
   end
@@ -335,12 +339,13 @@ task automatic test_drop_ob_expire();
             mpf_model_counter(`MPF_CNT_DROP_OB_EXPIRE));
   expect_eq("DROP_OB_PURGE against the model", counter_value[`MPF_CNT_DROP_OB_PURGE],
             mpf_model_counter(`MPF_CNT_DROP_OB_PURGE));
+  expect_eq("OB_SUPERSEDED against the model", counter_value[`MPF_CNT_OB_SUPERSEDED],
+            mpf_model_counter(`MPF_CNT_OB_SUPERSEDED));
   expect_eq("OBS_RECOGNIZED against the model", counter_value[`MPF_CNT_OBS_RECOGNIZED],
             mpf_model_counter(`MPF_CNT_OBS_RECOGNIZED));
   expect_eq("LINKS_ALLOCATED against the model", counter_value[`MPF_CNT_LINKS_ALLOCATED],
             mpf_model_counter(`MPF_CNT_LINKS_ALLOCATED));
-  expect_ge("model DROP_OB_EXPIRE", mpf_model_counter(`MPF_CNT_DROP_OB_EXPIRE),
-            (consumers - 16) * (rounds - 1));
+  expect_ge("model DROP_OB_EXPIRE", mpf_model_counter(`MPF_CNT_DROP_OB_EXPIRE), 2 * (rounds - 1));
 endtask
 
 // Four producers in one bank, each read by four consumers at unrelated addresses. The
@@ -719,28 +724,28 @@ task automatic test_drop_chase_lifetime();
   expect_eq("CHASE_CYCLE", counter_value[`MPF_CNT_CHASE_CYCLE], 0);
 endtask
 
-// From reset, both records of five cycles in a row miss on new pcs in distinct sets. The
-// fifth cycle's second record is dropped.
-task automatic test_drop_stride_queue();
-  longint dropped;
+// From reset, both records of five cycles in a row miss on new PCs in distinct sets, and the
+// same PCs then retire eight more rounds at a stride of two lines. Every record trains its
+// entry, so the fifth record of each PC is its first confident one and each later one
+// prefetches a new line.
+task automatic test_drop_stride_train();
+  int pcs = 10;
+  int rounds = 9;
+  longint hand = longint'(pcs * (rounds - 4));
   start();
-  configure(CtrlNoChase);
+  configure(CtrlEn | CtrlStride, 4);
   map_region(1, IndexBase, 64'h1_0000);
-  for (int i = 0; i < 8; i++)
-    push_insn(CodeBase + 4 * longint'(i), op_ld(5, 12, 0), 2'b00, IndexBase + 64 * longint'(i),
-              rnd64());
-  wait_retired();
-  tick(40);
-  counter_now(`MPF_CNT_OB_SUPERSEDED, dropped);
-  expect_eq("OB_SUPERSEDED after four cycles of two misses", dropped, 0);
-  tick(100);
-  start();
-  for (int i = 0; i < 10; i++)
-    push_insn(CodeBase + 64'h100 + 4 * longint'(i), op_ld(5, 12, 0), 2'b00,
-              IndexBase + 64'h1000 + 64 * longint'(i), rnd64());
+  for (int r = 0; r < rounds; r++)
+  for (int i = 0; i < pcs; i++)
+  push_insn(CodeBase + 64'h100 + 4 * longint'(i), op_ld(5, 12, 0), 2'b00,
+            IndexBase + 64'h1000 * longint'(i) + 128 * longint'(r), rnd64());
   check_end();
-  expect_eq("OB_SUPERSEDED after five cycles of two misses",
-            counter_value[`MPF_CNT_OB_SUPERSEDED], 0);
+  expect_eq("model stride candidates against the hand count", mpf_model_stat(StatExpected + 3),
+            hand);
+  expect_eq("stride prefetches issued or dropped", issued[`MPF_REQ_PF_L2] + candidate_drops(),
+            hand);
+  expect_eq("OB_SUPERSEDED against the model", counter_value[`MPF_CNT_OB_SUPERSEDED],
+            mpf_model_counter(`MPF_CNT_OB_SUPERSEDED));
 endtask
 
 // A list walked at two self-link ops per cycle fills a bank queue, and each round ends with 16
@@ -786,7 +791,7 @@ string drop_test_names[$] = '{
     "drop_chase_evt",
     "drop_ort_wait",
     "drop_vbuf_full",
-    "drop_stride_queue",
+    "drop_stride_train",
     "drop_cand_queue",
     "drop_cross",
     "drop_stale",
@@ -864,7 +869,7 @@ end
 
 initial begin
   wait (selected == 210);
-  test_drop_stride_queue();
+  test_drop_stride_train();
   finish_test();
 end
 

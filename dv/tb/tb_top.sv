@@ -182,6 +182,7 @@ module tb_top;
   `include "tb_tests.svh"
   `include "tb_tests_stride.svh"
   `include "tb_tests_drop.svh"
+  `include "tb_tests_ob.svh"
   `include "tb_tests_chase.svh"
   `include "tb_cover.svh"
 

@@ -1,0 +1,285 @@
+// observation buffer limits, losses at a context switch and short strides
+
+localparam longint unsigned ObProducerPc = CodeBase + 64'h2000;
+localparam longint unsigned ObWalkPc = CodeBase + 64'h2400;
+localparam longint unsigned ObFreshPc = CodeBase + 64'h2804;
+
+function automatic longint training_drops_now();
+  return counter_value[`MPF_CNT_DROP_RECORD] + counter_value[`MPF_CNT_DROP_LINK_QUEUE] +
+      counter_value[`MPF_CNT_DROP_OB_EXPIRE];
+endfunction
+
+// Eight consumers of each producer instance. The buffer keeps the newest four of them, which
+// are the four that the next instance's op applies, so nothing is lost to training.
+task automatic test_ob_supersede();
+  int rounds = 12;
+  int consumers = 8;
+  start();
+  configure(CtrlDirectOnly);
+  map_region(1, IndexBase, 64'h1000);
+  map_region(1, PoolBase, 64'h40000);
+  push_insn(ObProducerPc - 4, op_lui(10, 0));
+  for (int i = 0; i < rounds; i++) begin
+    longint unsigned pointer = PoolBase + 64'h1000 * longint'(i) + 64'h40 * longint'(rnd(16));
+    push_insn(ObProducerPc, op_ld(5, 10, 0), 2'b00, IndexBase + 8 * longint'(i), pointer);
+    for (int c = 0; c < consumers; c++)
+    push_insn(ObProducerPc + 64'h100 + 4 * longint'(c), op_ld(20, 5, 8 * c), 2'b00,
+              pointer + 8 * longint'(c), rnd64());
+    push_insn(ObProducerPc + 4, op_addi(10, 10, 8));
+    push_idle(6);
+  end
+  check_end();
+  $display("MEASURE ob_supersede: OB_SUPERSEDED %0d (model %0d), DROP_OB_PURGE %0d (model %0d)",
+           counter_value[`MPF_CNT_OB_SUPERSEDED], mpf_model_counter(`MPF_CNT_OB_SUPERSEDED),
+           counter_value[`MPF_CNT_DROP_OB_PURGE], mpf_model_counter(`MPF_CNT_DROP_OB_PURGE));
+  expect_eq("OB_SUPERSEDED against the model", counter_value[`MPF_CNT_OB_SUPERSEDED],
+            mpf_model_counter(`MPF_CNT_OB_SUPERSEDED));
+  expect_eq("model OB_SUPERSEDED", mpf_model_counter(`MPF_CNT_OB_SUPERSEDED),
+            (consumers - 4) * rounds);
+  expect_eq("training drops", training_drops_now(), 0);
+  expect_eq("DROP_OB_PURGE against the model", counter_value[`MPF_CNT_DROP_OB_PURGE],
+            mpf_model_counter(`MPF_CNT_DROP_OB_PURGE));
+  expect_eq("OBS_RECOGNIZED against the model", counter_value[`MPF_CNT_OBS_RECOGNIZED],
+            mpf_model_counter(`MPF_CNT_OBS_RECOGNIZED));
+endtask
+
+// A producer instance and four consumers retire behind a burst of self-link ops at two per
+// cycle into the same bank, then the next instance, whose op waits in the queue for about 20
+// cycles. A context switch then leaves the four observations stale.
+function automatic void ob_queued_instance(int steps, ref int position);
+  longint unsigned pointer = PoolBase + 64'h8_0000 + 64'h100 * longint'(rnd(256));
+  push_insn(ObWalkPc - 4, op_lui(10, 0));
+  push_break();
+  for (int i = 0; i < steps; i++) begin
+    push_insn(ObWalkPc, op_ld(10, 10, 0), 2'b00, list_node[position], list_node[position+1]);
+    position++;
+  end
+  push_insn(ObProducerPc, op_ld(5, 12, 0), 2'b00, IndexBase + 8 * longint'(rnd(256)), pointer);
+  for (int c = 0; c < 4; c++)
+  push_insn(ObProducerPc + 64'h100 + 8 * longint'(c), op_ld(20, 5, 8 * c), 2'b00,
+            pointer + 8 * longint'(c), rnd64());
+  push_insn(ObProducerPc, op_ld(5, 12, 0), 2'b00, IndexBase + 8 * longint'(rnd(256)), pointer);
+endfunction
+
+// Losses of stale observations (one written before a switch) whose op is still queued: first
+// freed by a second switch, then given way to sixteen new observations of four fresh producer
+// instances in the eight cycles after the switch.
+task automatic test_ob_switch_loss();
+  int position = 0;
+  longint expire_seen;
+  longint expire_model;
+  longint unsigned fresh_pointer;
+  start(1);
+  configure(CtrlEn);
+  list_build(1, 120, 1'b0);
+  for (int asid = 1; asid <= 2; asid++) begin
+    map_region(asid, IndexBase, 64'h1000);
+    map_region(asid, PoolBase + 64'h8_0000, 64'h2_0000);
+  end
+  push_insn(ObProducerPc - 4, op_lui(12, 0));
+  for (int i = 0; i < 6; i++) begin
+    longint unsigned pointer = PoolBase + 64'h8_0000 + 64'h100 * longint'(rnd(256));
+    push_insn(ObProducerPc, op_ld(5, 12, 0), 2'b00, IndexBase + 8 * longint'(rnd(256)), pointer);
+    for (int c = 0; c < 4; c++)
+    push_insn(ObProducerPc + 64'h100 + 8 * longint'(c), op_ld(20, 5, 8 * c), 2'b00,
+              pointer + 8 * longint'(c), rnd64());
+    push_idle(8);
+  end
+  push_insn(ObProducerPc, op_ld(5, 12, 0), 2'b00, IndexBase + 8 * longint'(rnd(256)), PoolBase);
+  push_idle(8);
+
+  // freed by a later switch
+  ob_queued_instance(44, position);
+  push_switch(2);
+  push_idle(1);
+  push_switch(1);
+  push_idle(100);
+  wait_retired();
+  tick(100);
+  counter_now(`MPF_CNT_DROP_OB_EXPIRE, expire_seen);
+  expire_model = mpf_model_counter(`MPF_CNT_DROP_OB_EXPIRE);
+  $display("MEASURE ob_switch_loss: freed by a later switch, DROP_OB_EXPIRE %0d (model %0d)",
+           expire_seen, expire_model);
+  expect_eq("DROP_OB_EXPIRE after a second switch, against the model", expire_seen, expire_model);
+  expect_eq("model DROP_OB_EXPIRE after a second switch", expire_model, 4);
+
+  // given way to new observations
+  ob_queued_instance(44, position);
+  push_switch(2);
+  push_insn(ObFreshPc - 4, op_lui(13, 0));
+  for (int j = 0; j < 4; j++) begin
+    fresh_pointer = PoolBase + 64'h8_0000 + 64'h100 * longint'(rnd(256));
+    push_insn(ObFreshPc + 64'h40 * longint'(j), op_ld(6, 13, 8 * j), 2'b00,
+              IndexBase + 8 * longint'(j), fresh_pointer);
+    for (int c = 0; c < 4; c++)
+    push_insn(ObFreshPc + 64'h200 + 64'h40 * longint'(j) + 8 * longint'(c), op_ld(21, 6, 8 * c),
+              2'b00, fresh_pointer + 8 * longint'(c), rnd64());
+  end
+  check_end(1'b0);
+  $display("MEASURE ob_switch_loss: DROP_OB_EXPIRE %0d (model %0d), DROP_LINK_QUEUE %0d",
+           counter_value[`MPF_CNT_DROP_OB_EXPIRE], mpf_model_counter(`MPF_CNT_DROP_OB_EXPIRE),
+           counter_value[`MPF_CNT_DROP_LINK_QUEUE]);
+  expect_eq("DROP_OB_EXPIRE against the model", counter_value[`MPF_CNT_DROP_OB_EXPIRE],
+            mpf_model_counter(`MPF_CNT_DROP_OB_EXPIRE));
+  expect_eq("model DROP_OB_EXPIRE", mpf_model_counter(`MPF_CNT_DROP_OB_EXPIRE), 8);
+  expect_eq("DROP_LINK_QUEUE", counter_value[`MPF_CNT_DROP_LINK_QUEUE], 0);
+  expect_eq("OB_SUPERSEDED against the model", counter_value[`MPF_CNT_OB_SUPERSEDED],
+            mpf_model_counter(`MPF_CNT_OB_SUPERSEDED));
+endtask
+
+// Two self-link walks whose PCs share a link entry with different tags. Each op that misses
+// its tag carries its own self-observation, which is lost whether the op clears the
+// hysteresis bit or allocates the entry.
+task automatic test_self_obs_tag_miss();
+  longint unsigned first_pc = ObWalkPc;
+  longint unsigned second_pc = ObWalkPc + 64'h800;
+  longint unsigned first[$];
+  longint unsigned second[$];
+  int a = 0;
+  int b = 0;
+  start();
+  configure(CtrlEn);
+  list_build(1, 80, 1'b0, PoolBase);
+  first = list_node;
+  list_build(1, 80, 1'b0, PoolBase + 64'h4_0000);
+  second = list_node;
+  push_insn(first_pc - 4, op_lui(10, 0));
+  push_insn(second_pc - 4, op_lui(11, 0));
+  for (int i = 0; i < 20; i++) begin
+    push_insn(first_pc, op_ld(10, 10, 0), 2'b00, first[a], first[a+1]);
+    a++;
+    push_idle(8);
+  end
+  for (int i = 0; i < 20; i++) begin
+    push_insn(first_pc, op_ld(10, 10, 0), 2'b00, first[a], first[a+1]);
+    a++;
+    push_idle(8);
+    push_insn(second_pc, op_ld(11, 11, 0), 2'b00, second[b], second[b+1]);
+    b++;
+    push_idle(8);
+  end
+  for (int i = 0; i < 12; i++) begin
+    push_insn(second_pc, op_ld(11, 11, 0), 2'b00, second[b], second[b+1]);
+    b++;
+    push_idle(8);
+  end
+  for (int i = 0; i < 6; i++) begin
+    push_insn(first_pc, op_ld(10, 10, 0), 2'b00, first[a], first[a+1]);
+    a++;
+    push_idle(8);
+  end
+  check_end();
+  $display("MEASURE self_obs_tag_miss: DROP_OB_PURGE %0d (model %0d), LINKS_ALLOCATED %0d (model %0d)",
+           counter_value[`MPF_CNT_DROP_OB_PURGE], mpf_model_counter(`MPF_CNT_DROP_OB_PURGE),
+           counter_value[`MPF_CNT_LINKS_ALLOCATED], mpf_model_counter(`MPF_CNT_LINKS_ALLOCATED));
+  expect_eq("DROP_OB_PURGE against the model", counter_value[`MPF_CNT_DROP_OB_PURGE],
+            mpf_model_counter(`MPF_CNT_DROP_OB_PURGE));
+  expect_ge("model DROP_OB_PURGE", mpf_model_counter(`MPF_CNT_DROP_OB_PURGE), 20);
+  expect_eq("LINKS_ALLOCATED against the model", counter_value[`MPF_CNT_LINKS_ALLOCATED],
+            mpf_model_counter(`MPF_CNT_LINKS_ALLOCATED));
+endtask
+
+// Strides of +8, -8 and +24 bytes over many lines. Each PC prefetches every new line its
+// addresses enter once, D lines ahead in its direction, under its own pf_id, or the
+// candidate is dropped with a count.
+longint unsigned short_lines[int][$];
+
+always @(posedge clk)
+  if (rst_n && m_l2_req_valid && m_l2_req_ready && m_l2_req_type == `MPF_REQ_PF_L2 &&
+      !m_l2_req_pf_id[11]) begin
+    longint vpn;
+    int flags;
+    longint unsigned va;
+    if (mpf_env_reverse(cur_asid, longint'(m_l2_req_line[49:6]), vpn, flags) != 0) begin
+      va = sext48({vpn[35:0], m_l2_req_line[5:0], 6'h0});
+      short_lines[int'(m_l2_req_pf_id)].push_back(va >> 6);
+    end
+  end
+
+task automatic test_stride_short();
+  int d = 4;
+  int records = 240;
+  longint strides[3] = '{8, -8, 24};
+  stride_load_t loads[3];
+  longint wanted = 0;
+  longint prefetched = 0;
+  start();
+  configure(CtrlEn | CtrlStride, d);
+  short_lines.delete();
+  for (int k = 0; k < 3; k++) begin
+    loads[k].pc = StrideCode + 64'(4 * k);
+    loads[k].stride = strides[k];
+    loads[k].base = StrideData + 64'(k) * 64'h0010_0000 + 64'h0008_0000;
+    loads[k].records = records;
+    map_region(1, loads[k].base - 64'h2_0000, 64'h4_0000);
+  end
+  for (int r = 0; r < records; r++)
+  for (int k = 0; k < 3; k++)
+  push_insn(loads[k].pc, op_ld(5, 10, 0), 2'b00, stride_va(loads[k], r), rnd64());
+  check_end();
+  for (int k = 0; k < 3; k++) begin
+    longint unsigned want[$];
+    longint unsigned got[$];
+    int pf_id = int'(loads[k].pc[7:2]) << 2;
+    int index = -1;
+    int next = 0;
+    for (int r = 4; r < records; r++) begin
+      longint unsigned target = stride_hand_target(stride_va(loads[k], r), loads[k].stride, d);
+      if (r == 4 || target >> 6 != (target - 64'(loads[k].stride)) >> 6) want.push_back(target >> 6);
+    end
+    for (int i = 0; i < mpf_model_pc_count(); i++)
+    if (mpf_model_pc_stat(i, PcStatPc) == longint'(loads[k].pc)) index = i;
+    if (!short_lines.exists(pf_id)) short_lines[pf_id] = {};
+    $display("MEASURE stride_short: stride %0d, %0d new lines by hand, %0d prefetched, model %0d",
+             loads[k].stride, want.size(), short_lines[pf_id].size(),
+             index < 0 ? -1 : mpf_model_pc_stat(index, PcStatExpected));
+    expect_eq($sformatf("stride %0d model candidates against the new lines", loads[k].stride),
+              index < 0 ? -1 : mpf_model_pc_stat(index, PcStatExpected), want.size());
+    got = short_lines[pf_id];
+    // issued lines in order, each a new line of the hand count, none twice
+    foreach (got[i]) begin
+      while (next < want.size() && want[next] != got[i]) next++;
+      if (next == want.size()) begin
+        fail($sformatf("stride %0d prefetch %0d: line 0x%0h is no new line %0d lines ahead",
+                       loads[k].stride, i, got[i], d));
+        break;
+      end
+      next++;
+    end
+    wanted += want.size();
+    prefetched += got.size();
+  end
+  expect_eq("stride prefetches issued or dropped against the new lines",
+            prefetched + candidate_drops(), wanted);
+endtask
+
+string ob_test_names[$] = '{"ob_supersede", "ob_switch_loss", "self_obs_tag_miss", "stride_short"};
+
+function automatic int ob_test_number(string name);
+  foreach (ob_test_names[i]) if (ob_test_names[i] == name) return 600 + i;
+  return -1;
+endfunction
+
+initial begin
+  wait (selected == 600);
+  test_ob_supersede();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 601);
+  test_ob_switch_loss();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 602);
+  test_self_obs_tag_miss();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 603);
+  test_stride_short();
+  finish_test();
+end
