@@ -232,9 +232,9 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - The stride rows of ``interface.rst`` and ``registers.rst`` still
        described the training cache and its drop counter.
      - low
-     - Both describe the flop table, and ``DROP_STRIDE_QUEUE`` as never
-       incremented.
-     - ``test-top-drop_stride_queue``
+     - Both describe the flop table. Counter 4, which stayed at zero, is now
+       ``OB_SUPERSEDED``.
+     - ``test-top-drop_stride_train``
    * - R4-1
      - Link ops wait up to about 37 cycles after a context switch. Sixteen
        switches in consecutive cycles wrapped the 4-bit context generation,
@@ -249,15 +249,19 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - A stale observation gives way to new ones while its producer op is
        still queued, and no counter records the loss.
      - low
-     - Open. A stale entry that gives way, or that the next switch frees,
-       should count as ``DROP_OB_EXPIRE`` (``known_issues.rst``).
-     - none yet
+     - ``interface.rst`` counts a stale entry that gives way, or that a
+       later switch frees, while its op is queued as ``DROP_OB_EXPIRE``, and
+       the model counts it. The RTL of ``mpf_link`` is still to count it
+       (``known_issues.rst``).
+     - ``test-top-ob_switch_loss``
    * - R4-3
      - A self-observation of an op that misses its tag is neither applied
        nor counted.
      - low
-     - Open. It should count as ``DROP_OB_PURGE`` (``known_issues.rst``).
-     - none yet
+     - ``interface.rst`` counts it as ``DROP_OB_PURGE``, and the model
+       counts it. The RTL of ``mpf_link`` is still to count it
+       (``known_issues.rst``).
+     - ``test-top-self_obs_tag_miss``
    * - R4-4
      - An op two switches old was said to apply nothing, but it still
        applies its own self-observation.
