@@ -51,12 +51,18 @@ Structure
    * - ``dv/tb/tb_tests_chase.svh``
      - Chase tests, the timing replay tests and the cyclic-lists trace
        checks.
+   * - ``dv/tb/tb_tests_ob.svh``
+     - Observation buffer limit, observation losses at a context switch and
+       short strides.
    * - ``dv/model/mpf_env.c``
      - Page tables per ASID, the memory image, decode and the PC hash.
    * - ``dv/model/mpf_model.c``
      - Reference model at the RTL's sizes, candidate store.
    * - ``dv/model/mpf_unlimited.c``
      - Unlimited model used as the coverage baseline.
+   * - ``dv/model/mpf_ob_shadow.c``
+     - Two link tables trained with an unbounded observation buffer, for the
+       check of the per-instance limit.
 
 All inputs change at the falling edge of ``clk`` and outputs are sampled
 0.2 ns later, so every transfer seen by a monitor happens at the next rising
@@ -200,7 +206,8 @@ stride table (64 sets of 4 ways, LRU), the
 and the 16-entry observation buffer. It produces records, observations,
 stride verdicts, link ops and their candidates in program order, and the
 counters ``LOADS``, ``RECORDS``, ``DROP_RECORD``, ``OBS_RECOGNIZED``,
-``LINKS_ALLOCATED``, ``DROP_OB_EXPIRE``, ``DROP_OB_PURGE`` and ``RUNAHEAD``.
+``LINKS_ALLOCATED``, ``DROP_OB_EXPIRE``, ``DROP_OB_PURGE``, ``OB_SUPERSEDED``
+and ``RUNAHEAD``.
 It also counts the chain-select flips it sends, and for the link ops since a
 test last asked, the fewest and the most expected candidates that one op
 formed.
@@ -255,8 +262,11 @@ The stride table follows ``interface.rst`` record by record in retire order.
 Every record looks up its own PC in the whole table, so every record has a
 verdict. A miss takes the lowest-numbered invalid way of its set, or else its
 least recently used way, and every record makes its way the most recently
-used. An eligible record produces its target unless the previous record of
-the entry was eligible with the same ``D`` and targeted the same line. The
+used. The target is ``a + D * stride``, or ``D`` lines from ``a`` in the
+stride's direction for a stride shorter than a line, and the previous record
+targeted the target less the stride. An eligible record produces its target
+unless the previous record of the entry was eligible with the same ``D`` and
+targeted the same line. The
 model keeps, per load PC, the records, the stride-confident verdicts, the
 expected stride candidates and those matched by a request, and the run-ahead
 ops and value reads matched to them.
@@ -265,7 +275,9 @@ The link op follows the rules of ``link.rst``. An op sees the observations of
 older lanes of its own group and of earlier groups. It takes its
 self-observation first and then the buffer's observations of its hash, newest
 first, four at most. Every visible observation of the producer leaves the
-buffer, and those not applied count as purged. Only one consumer without a
+buffer, and those not applied count as purged. An op that misses its tag
+counts its self-observation as purged, whether it allocates the entry or
+clears its hysteresis bit. Only one consumer without a
 slot takes a slot in one op. An unusable ``beta_i`` leaves ``Q = 0``. A slot
 taken in the op does not predict. The chain-select bit flips when an applied
 observation of an existing slot leaves all four ``Q`` at 0.
@@ -274,10 +286,34 @@ The ops of a group run before the group's observations are written to the
 buffer, because an op frees its producer's observations before the
 observations written in the same cycle. A full buffer therefore expires an
 observation only after those ops have taken theirs. An observation of the
-older lane that the younger lane's op takes or purges is never written. An op
+older lane that the younger lane's op takes or purges is never written,
+which in the RTL holds for an op that bypasses its queue. An op
 that waits in its bank queue is still taken at once, although the RTL frees
 its observations only when it runs, so with a full buffer and a queue backlog
 the model can expire fewer observations than the RTL (``known_issues.rst``).
+
+A written observation first replaces an entry of the same producer instance
+and consumer. Otherwise, when the buffer already holds four observations of
+its producer instance (hash and stamp), the oldest of them is superseded
+(``OB_SUPERSEDED``), and otherwise a full buffer expires its oldest entry
+(``DROP_OB_EXPIRE``). The two observations of a group are written in lane
+order.
+
+Observations lost at a context switch depend on when the queued ops of the
+old generation run, so the model times the ops of each bank. The oldest
+integer record of a bank in a group runs at once (its cycle 2 is cycle 2 of
+the group) when every earlier op of the bank has had its cycle 2 by cycle 1
+of the group. Every other op runs from the queue, at the earliest in cycle 4
+of its group and one cycle after the previous op of its bank. Queue overflow
+is not modelled, so these times hold only while ``DROP_LINK_QUEUE`` is 0.
+Buffer entries that a model op took while the RTL op is still to run are kept
+with that op's cycle. At a switch these and the model's remaining entries
+(which no op of the old generation takes) become the stale entries, oldest
+first. An entry is freed in its op's cycle 2. When a new observation grows
+the buffer to 16 entries, counting the stale entries and the entries of
+queued new ops, the oldest stale entry gives way, and a later switch frees
+every stale entry. Either loss counts as ``DROP_OB_EXPIRE`` when the entry's
+op has not yet run, and is uncounted otherwise.
 
 Chase needs
 -----------
@@ -395,6 +431,155 @@ every user load is a record. Betas are exact. A consumer load instance
 belongs to the L set when its address matched a beta whose ``Q`` was 2 or 3
 before the update. Coverage is ``OBS_RECOGNIZED`` over the size of the L set.
 
+A table of four consumers per producer cannot hold every link of the L set.
+The kernel tests give the part of the L set that lies beyond the best four
+consumers of each producer, where a producer's consumers are ranked by the
+members of the L set they recognized. The ranking is taken over the whole
+trace, so a table that replaces consumers over time can still recognize some
+members beyond it.
+
+.. list-table:: L set beyond four consumers per producer (``make test-top-kernel_<name>``)
+   :header-rows: 1
+   :widths: 16 16 20 20 28
+
+   * - Kernel
+     - L set
+     - Beyond four consumers
+     - Producers with more than four
+     - Consumer links beyond four
+   * - ``spmv``
+     - 15,437
+     - 0 (0.0%)
+     - 0
+     - 0
+   * - ``spmv8``
+     - 16,552
+     - 0 (0.0%)
+     - 0
+     - 0
+   * - ``spmv8_rows``
+     - 16,936
+     - 288 (1.7%)
+     - 1
+     - 12
+   * - ``colscan``
+     - 24,558
+     - 0 (0.0%)
+     - 1
+     - 2
+   * - ``list``
+     - 24,564
+     - 0 (0.0%)
+     - 0
+     - 0
+   * - ``tree``
+     - 34,831
+     - 112 (0.3%)
+     - 1
+     - 2
+   * - ``hash``
+     - 26,512
+     - 0 (0.0%)
+     - 0
+     - 0
+   * - ``isort``
+     - 20,465
+     - 0 (0.0%)
+     - 0
+     - 0
+   * - ``stride``
+     - 0
+     - 0
+     - 0
+     - 0
+
+Observation limit per producer instance
+---------------------------------------
+
+The buffer keeps four observations of one producer instance because an op
+applies at most four, the newest first. This is checked to lose nothing. The
+model trains two further link tables from its own records, both with an
+unbounded buffer (``dv/model/mpf_ob_shadow.c``). The first keeps every
+observation, the second supersedes the oldest of an instance's four as the
+sized buffer does. Both follow the op rules of the sized model, and neither
+sends chain-select flips back. After every op the observations the op
+applied (by identity) and the op's entry are compared, and at the end the
+whole table. An observation is applied only when it is among the four newest
+of its producer's hash, so at most three newer ones of its own instance
+exist and the limit never removes it. The kernel tests turn the check on and
+fail on any difference, and ``MPF_MODEL_OB_CHECK`` turns it on for any test.
+
+.. list-table:: Unbounded buffer with and without the limit (``make test-top-kernel_<name>``)
+   :header-rows: 1
+   :widths: 16 14 14 18 18 20
+
+   * - Kernel
+     - Ops
+     - Superseded
+     - Ops applying other observations
+     - Ops leaving another entry
+     - Entries differing at the end
+   * - ``spmv``
+     - 16,718
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``spmv8``
+     - 16,568
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``spmv8_rows``
+     - 17,591
+     - 29,056
+     - 0
+     - 0
+     - 0
+   * - ``colscan``
+     - 24,571
+     - 2
+     - 0
+     - 0
+     - 0
+   * - ``list``
+     - 12,287
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``tree``
+     - 19,136
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``hash``
+     - 18,595
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``isort``
+     - 20,475
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``stride``
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+
+The limit is exercised on ``spmv8_rows``, where each ``row_ptr`` instance
+has 16 consumers, and twice on ``colscan``. No op applied other observations
+and no entry differed on any kernel. The figures are those of the model,
+which does not depend on the RTL, and they were taken on the RTL of this
+branch.
+
 Scoreboard
 ----------
 
@@ -441,9 +626,11 @@ then reads every counter over APB and checks:
    * - ``DROP_RSP_UNMATCHED``, ``DROP_TLB_UNMATCHED``
      - At least the injected unmatched answers.
    * - ``OBS_RECOGNIZED``, ``LINKS_ALLOCATED``, ``DROP_OB_EXPIRE``,
-       ``DROP_OB_PURGE``
+       ``DROP_OB_PURGE``, ``OB_SUPERSEDED``
      - Equal to the model when the test asks for it and neither side lost an
-       op or an observation.
+       op or an observation (``DROP_LINK_QUEUE`` and ``DROP_OB_EXPIRE`` are
+       0). A superseded observation is not a loss, because the op would not
+       have applied it.
    * - Chase needs
      - Unmet needs at most the counted endings of `Chase needs`_.
    * - Candidate drops
@@ -453,9 +640,8 @@ then reads every counter over APB and checks:
        issued, *A* the allowed-only candidate events, *L* the lost link ops
        (``DROP_LINK_QUEUE``) and *cmin*, *cmax* the fewest and most expected
        candidates of one model op. Then *M* must lie between *D* + *cmin* x
-       *L* - *A* and *D* + *cmax* x *L*, plus one per lost stride record
-       (``DROP_STRIDE_QUEUE``) when the model expected stride candidates. A
-       test with no allowed candidates and no lost op checks *M* = *D*.
+       *L* - *A* and *D* + *cmax* x *L*. A test with no allowed candidates
+       and no lost op checks *M* = *D*.
    * - ``DROP_DISABLED``, ``DROP_XLAT_OFF``, ``DROP_NONCANON``,
        ``DROP_NULL``, ``DROP_FAULT``, ``DROP_PERM``
      - Each equal to the model's outcome count when nothing can come before
@@ -588,8 +774,10 @@ Tests
        rule (the fifth record of a load is its first confident one, cold loads
        are never confident because least recently used replacement evicts
        them), and both the model's expected count and the issued prefetches
-       plus the candidate drops must equal it. ``DROP_STRIDE_QUEUE`` is 0 and
-       the per-PC check of the kernels below passes for all 44 strided loads.
+       plus the candidate drops must equal it. The strides of 8, 16, 24 and
+       -8 bytes are shorter than a line and count ``D`` in lines.
+       ``OB_SUPERSEDED`` equals the model and the per-PC check of the kernels
+       below passes for all 44 strided loads.
    * - ``stride_reset``
      - The rounds of ``stride_table`` with ``D = 8``, a reset when about half
        of 100 rounds have retired, with the rest of them discarded, and all
@@ -624,9 +812,12 @@ Tests
        counted drops plus two per ``DROP_LINK_QUEUE``. ``DROP_QUEUE_DIRECT``
        is reached.
    * - ``drop_ob_expire``
-     - Twenty consumers of each producer instance. ``DROP_OB_EXPIRE``,
-       ``DROP_OB_PURGE``, ``OBS_RECOGNIZED`` and ``LINKS_ALLOCATED`` equal the
-       model.
+     - Five producer instances per round, four with four consumers and one
+       with two, eighteen observations before the next round's ops.
+       ``DROP_OB_EXPIRE`` (at least two per round after the first in the
+       model),
+       ``DROP_OB_PURGE``, ``OB_SUPERSEDED``, ``OBS_RECOGNIZED`` and
+       ``LINKS_ALLOCATED`` equal the model.
    * - ``drop_flip``
      - Four producers in bank 0, each read by four consumers at unrelated
        addresses, so the four ops of a round send sixteen flips in four
@@ -690,16 +881,48 @@ Tests
    * - ``drop_chase_lifetime``
      - A 70-node walk at one node every 52 cycles. ``CHASE_LIFETIME`` is 1
        (the first chase's 64th read) and ``HOPS`` is at least 64.
-   * - ``drop_stride_queue``
-     - From reset, four and then, after another reset, five cycles of two
-       stride misses on new PCs in distinct sets drop nothing, because every
-       record trains its entry (``stride.rst``).
+   * - ``drop_stride_train``
+     - From reset, five cycles of two stride misses on new PCs in distinct
+       sets, then eight more rounds of the same PCs at a stride of 128 bytes.
+       Every record trains its entry, so the model's stride candidates and
+       the issued prefetches plus the candidate drops equal the hand count of
+       five per PC, and ``OB_SUPERSEDED`` equals the model.
+   * - ``ob_supersede``
+     - Twelve instances of one producer, each read by eight consumers. The
+       model supersedes four observations of every instance (48), and
+       ``OB_SUPERSEDED``, ``DROP_OB_PURGE`` and ``OBS_RECOGNIZED`` equal the
+       model with no training drop.
+   * - ``ob_switch_loss``
+     - Twice, a producer instance and its four consumers retire behind 44
+       self-link ops at two per cycle into the same bank, then the next
+       instance, whose op waits about 20 cycles in the queue, and a context
+       switch. The first time a second switch follows in two cycles and frees
+       the four stale observations. The second time four new producer
+       instances with four consumers each fill the buffer, and the stale
+       observations give way. ``DROP_OB_EXPIRE`` equals the model after each
+       part (4, then 8 in all) and ``DROP_LINK_QUEUE`` is 0.
+   * - ``self_obs_tag_miss``
+     - Two self-link walks whose PCs share a link entry with different tags,
+       first one alone, then taking turns, then the other alone. Every op that
+       misses its tag with a self-observation (at least 20 in the model)
+       clears the hysteresis bit or allocates, and ``DROP_OB_PURGE`` and
+       ``LINKS_ALLOCATED`` equal the model.
+   * - ``stride_short``
+     - Loads at strides of +8, -8 and +24 bytes over 240 records each with
+       ``D = 4``. The model's per-PC candidates equal the hand count of one
+       per new line that the addresses enter, ``D`` lines ahead in the
+       stride's direction. The stride prefetches of each PC, told apart by
+       ``pf_id``, are lines of that list in its order with none twice, and
+       the prefetches plus the candidate drops equal the hand count.
    * - ``kernel_*``
      - SpMV, list, tree, hash, index sort and dense stride traces. Training
-       drops (``DROP_RECORD``, ``DROP_LINK_QUEUE``, ``DROP_STRIDE_QUEUE``,
-       ``DROP_OB_EXPIRE``) are 0 and coverage is at least 85%. The dense
-       stride kernel has no links and must issue stride prefetches instead.
-       Retire stalls are 0 by construction.
+       drops (``DROP_RECORD``, ``DROP_LINK_QUEUE``, ``DROP_OB_EXPIRE``) are 0,
+       ``OB_SUPERSEDED`` equals the model and is printed beside them, and
+       coverage is at least 85%. The dense stride kernel has no links and
+       must issue stride prefetches instead. Retire stalls are 0 by
+       construction. The observation buffer limit check and the figure of
+       four consumers per producer (below) are printed as ``MEASURE`` lines,
+       and the first must find no difference.
    * - ``kernel_spmv8``, ``kernel_spmv8_rows``, ``kernel_colscan``
      - SpMV unrolled by 8 (26 and 27 load PCs in the loop) and a
        twelve-column scan (19 load PCs), with the ``kernel_*`` checks above.
@@ -799,17 +1022,17 @@ listed.
      - every test, ``four_loads``
      - Equal to the model, and to the hand count
    * - ``DROP_OB_EXPIRE``
-     - ``drop_ob_expire``
-     - Equal to the model
+     - ``drop_ob_expire``, ``ob_switch_loss``
+     - Equal to the model, also for stale observations lost at a switch
    * - ``DROP_OB_PURGE``
-     - ``drop_ob_expire``, ``four_loads``
+     - ``drop_ob_expire``, ``four_loads``, ``self_obs_tag_miss``
      - Equal to the model
    * - ``DROP_LINK_QUEUE``
      - ``drop_link_queue``
      - Missing candidates equal the counted drops plus two per lost op
-   * - ``DROP_STRIDE_QUEUE``
-     - ``drop_stride_queue``
-     - 0 after four and after five cycles of two misses (``stride.rst``)
+   * - ``OB_SUPERSEDED``
+     - ``ob_supersede``, every test with exact training, ``kernel_*``
+     - Equal to the model
    * - ``DROP_CHASE_FULL``
      - ``drop_chase_full``
      - Plus ``RUNAHEAD``, equal to the model's run-ahead ops

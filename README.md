@@ -115,7 +115,8 @@ cycle, in the back-to-back replay unless the memory-timing replay is named.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Retire stalls | zero, ever | zero: the retire tap has no ready signal | structural |
-| Training drops at two loads per cycle | zero on the team's kernels | 0 on each of spmv, spmv8, colscan, list, tree, hash, isort, stride; 30,220 observation-buffer expiries on spmv8_rows, where the model and the RTL now agree (known issue) | `make test-top-kernel_<name>` |
+| Training drops at two loads per cycle | zero on the team's kernels | 0 on each of spmv, spmv8, colscan, list, tree, hash, isort, stride; 30,220 observation-buffer expiries on spmv8_rows by the RTL without the limit of four observations per producer instance, where the model with the limit expects 8 expiries and 29,056 superseded observations (known issue) | `make test-top-kernel_<name>` |
+| Unlimited model's L set beyond the best four consumers of each producer (model figure) | none set | spmv8_rows 288 of 16,936 (1.7%), tree 112 of 34,831 (0.3%), 0 on spmv, spmv8, colscan, list, hash, isort (stride has no links) | `make test-top-kernel_<name>` |
 | Direct-path latency on a micro-TLB hit | 6 cycles or fewer | 6 cycles | `make test-top-latency` |
 | Coverage of the unlimited model's link set | at least 85% | spmv 100.0%, spmv8 99.9%, colscan 100.0%, list 100.0%, tree 93.1%, hash 100.0%, isort 100.0% (stride has no links); spmv8_rows 55.7% (known issue) | `make test-top-kernel_<name>` |
 | Stride prefetches for every strided load PC | every PC | spmv8 20 of 20, colscan 12 of 12, spmv8_rows 21 of 21 | `make test-top-kernel_<name>` |
