@@ -45,7 +45,8 @@ endtask
 
 // A producer instance and four consumers retire behind a burst of self-link ops at two per
 // cycle into the same bank, then the next instance, whose op waits in the queue for about 20
-// cycles. A context switch then leaves the four observations stale.
+// cycles. The observations are written before the context switch that follows, which leaves
+// them stale.
 function automatic void ob_queued_instance(int steps, ref int position);
   longint unsigned pointer = PoolBase + 64'h8_0000 + 64'h100 * longint'(rnd(256));
   push_insn(ObWalkPc - 4, op_lui(10, 0));
@@ -59,6 +60,7 @@ function automatic void ob_queued_instance(int steps, ref int position);
   push_insn(ObProducerPc + 64'h100 + 8 * longint'(c), op_ld(20, 5, 8 * c), 2'b00,
             pointer + 8 * longint'(c), rnd64());
   push_insn(ObProducerPc, op_ld(5, 12, 0), 2'b00, IndexBase + 8 * longint'(rnd(256)), pointer);
+  push_idle(3);
 endfunction
 
 // Losses of stale observations (one written before a switch) whose op is still queued: first
@@ -169,9 +171,10 @@ task automatic test_self_obs_tag_miss();
     push_idle(8);
   end
   check_end();
-  $display("MEASURE self_obs_tag_miss: DROP_OB_PURGE %0d (model %0d), LINKS_ALLOCATED %0d (model %0d)",
-           counter_value[`MPF_CNT_DROP_OB_PURGE], mpf_model_counter(`MPF_CNT_DROP_OB_PURGE),
-           counter_value[`MPF_CNT_LINKS_ALLOCATED], mpf_model_counter(`MPF_CNT_LINKS_ALLOCATED));
+  $display(
+      "MEASURE self_obs_tag_miss: DROP_OB_PURGE %0d (model %0d), LINKS_ALLOCATED %0d (model %0d)",
+      counter_value[`MPF_CNT_DROP_OB_PURGE], mpf_model_counter(`MPF_CNT_DROP_OB_PURGE),
+      counter_value[`MPF_CNT_LINKS_ALLOCATED], mpf_model_counter(`MPF_CNT_LINKS_ALLOCATED));
   expect_eq("DROP_OB_PURGE against the model", counter_value[`MPF_CNT_DROP_OB_PURGE],
             mpf_model_counter(`MPF_CNT_DROP_OB_PURGE));
   expect_ge("model DROP_OB_PURGE", mpf_model_counter(`MPF_CNT_DROP_OB_PURGE), 20);
@@ -214,8 +217,8 @@ task automatic test_stride_short();
     map_region(1, loads[k].base - 64'h2_0000, 64'h4_0000);
   end
   for (int r = 0; r < records; r++)
-  for (int k = 0; k < 3; k++)
-  push_insn(loads[k].pc, op_ld(5, 10, 0), 2'b00, stride_va(loads[k], r), rnd64());
+    for (int k = 0; k < 3; k++)
+      push_insn(loads[k].pc, op_ld(5, 10, 0), 2'b00, stride_va(loads[k], r), rnd64());
   check_end();
   for (int k = 0; k < 3; k++) begin
     longint unsigned want[$];
@@ -225,7 +228,8 @@ task automatic test_stride_short();
     int next = 0;
     for (int r = 4; r < records; r++) begin
       longint unsigned target = stride_hand_target(stride_va(loads[k], r), loads[k].stride, d);
-      if (r == 4 || target >> 6 != (target - 64'(loads[k].stride)) >> 6) want.push_back(target >> 6);
+      if (r == 4 || target >> 6 != (target - 64'(loads[k].stride)) >> 6)
+        want.push_back(target >> 6);
     end
     for (int i = 0; i < mpf_model_pc_count(); i++)
     if (mpf_model_pc_stat(i, PcStatPc) == longint'(loads[k].pc)) index = i;
@@ -240,8 +244,13 @@ task automatic test_stride_short();
     foreach (got[i]) begin
       while (next < want.size() && want[next] != got[i]) next++;
       if (next == want.size()) begin
-        fail($sformatf("stride %0d prefetch %0d: line 0x%0h is no new line %0d lines ahead",
-                       loads[k].stride, i, got[i], d));
+        fail($sformatf(
+             "stride %0d prefetch %0d: line 0x%0h is no new line %0d lines ahead",
+             loads[k].stride,
+             i,
+             got[i],
+             d
+             ));
         break;
       end
       next++;
