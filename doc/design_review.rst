@@ -234,9 +234,9 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - The stride rows of ``interface.rst`` and ``registers.rst`` still
        described the training cache and its drop counter.
      - low
-     - Both describe the flop table, and ``DROP_STRIDE_QUEUE`` as never
-       incremented.
-     - ``test-top-drop_stride_queue``
+     - Both describe the flop table. Counter 4, which stayed at zero, is now
+       ``OB_SUPERSEDED``.
+     - ``test-top-drop_stride_train``
    * - R4-1
      - Link ops wait up to about 37 cycles after a context switch. Sixteen
        switches in consecutive cycles wrapped the 4-bit context generation,
@@ -254,19 +254,19 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - Each OB entry counts the queued ops that will see it. A stale entry
        that gives way, or that the next switch frees, while its count is not
        zero counts as ``DROP_OB_EXPIRE`` (``link.rst``, Observation buffer).
-     - ``test-unit-ob`` (cases ``switch_give_way``, ``switch_free``);
-       ``a_ob_queued_counted``, ``a_ob_queued_bound`` of
-       ``mpf_link_ob_checker``
+       The model counts it the same way.
+     - ``test-unit-ob`` (cases ``switch_give_way``, ``switch_free``),
+       ``test-top-ob_switch_loss``; ``a_ob_queued_counted``,
+       ``a_ob_queued_bound`` of ``mpf_link_ob_checker``
    * - R4-3
      - A self-observation of an op that misses its tag is neither applied
        nor counted.
      - low
      - Fixed. An op whose tag misses, whether it allocates the entry or only
        clears its hysteresis bit, counts its self-observation as
-       ``DROP_OB_PURGE`` in the second stage (``link.rst``, Op rules). The
-       reference model of the top-level tests counts it once the verifier's
-       model change lands.
-     - ``test-unit-link`` (``self_miss``)
+       ``DROP_OB_PURGE`` in the second stage (``link.rst``, Op rules), and
+       the model counts it the same way.
+     - ``test-unit-link`` (``self_miss``), ``test-top-self_obs_tag_miss``
    * - R4-4
      - An op two switches old was said to apply nothing, but it still
        applies its own self-observation.
