@@ -73,14 +73,17 @@ Design
 
    * - Item
      - Reason
-   * - ``kernel_spmv8_rows`` overflows the observation buffer
+   * - ``kernel_spmv8_rows`` still expires observations
      - Every ``col_idx`` and ``val`` load of a row is a consumer of
-       ``row_ptr[i]``, so 16 observations wait for the next row's op beside
-       the eight ``x[col]`` observations, beyond the 16 entries of the
-       buffer. The RTL and the model both expire 30,220 observations
-       (``DROP_OB_EXPIRE``) over 53,830 loads and both recognize 9,430, so
-       the zero training drop target is missed by the specified buffer on
-       this kernel, and coverage is 55.7% (``test-top-kernel_spmv8_rows``).
+       ``row_ptr[i]``. The buffer keeps four observations of each instance
+       and supersedes the rest (29,056 ``OB_SUPERSEDED``), so the eight
+       ``x[col]`` observations keep their entries. The RTL still expires 8
+       observations (``DROP_OB_EXPIRE``) over 53,830 loads, so the zero
+       training drop target is missed on this kernel by 8, while coverage is
+       98.7%, 16,712 of 16,936 (``test-top-kernel_spmv8_rows``). The cause of
+       the 8 was not traced. The model does not yet apply the instance
+       limit, so the test fails on the direct candidates that the RTL forms
+       and the model does not.
    * - Tree walks are barely covered
      - In the memory-timing replay 7.2% of the tree kernel's demand L1
        misses are covered (``make test-timing-tree``). A hop chase follows
@@ -138,11 +141,10 @@ Design
        the chase a single hop ahead, end an on-walk chase with
        ``CHASE_OFFWALK``, and the next op restarts it.
    * - Observations lost at a context switch without a count
-     - A stale observation that gives way to a new one while its producer op
-       is still queued, and a self-observation of an op that misses its tag,
-       are neither applied nor counted (review cases R4-2 and R4-3,
-       ``design_review.rst``). Neither loses a candidate that was already
-       formed, but the link trains on fewer observations.
+     - A self-observation of an op that misses its tag is neither applied
+       nor counted (review case R4-3, ``design_review.rst``). It loses no
+       candidate that was already formed, but the link trains on fewer
+       observations.
    * - Joined value read can wait on other owners
      - Words of the read table go to waiting owners first and then by the
        lowest owner index, so under back-to-back answers for other lines a
@@ -232,7 +234,27 @@ Verification
    * - Observation buffer timing in the model
      - The model runs every link op in its own retire group, before the
        group's observations are written. An op that waits in a bank queue
-       frees its observations later in the RTL, so with a full buffer and a
-       queue backlog the two can count different expiries. This was found by
-       reading the rules, and no test has probed it. On ``spmv8_rows``, the
-       one kernel that fills the buffer, both count 30,220.
+       frees its observations later in the RTL, so with a queue backlog the
+       two can count different expiries and supersessions, and an op can
+       lose to a supersession an observation that it would have applied
+       (review case R5-7). The RTL alone counts stale observations lost
+       while an op of the old generation waits (R4-2), because the model
+       has no queue. This was found by reading the rules, and no test has
+       probed it.
+   * - Observation buffer rules ahead of the model
+     - The model does not yet keep four observations per producer instance.
+       Until it does, ``test-top-kernel_spmv8_rows`` fails on direct
+       candidates that only the RTL forms, and ``test-top-drop_ob_expire``
+       fails on ``DROP_OB_EXPIRE`` (0 against 64) and ``DROP_OB_PURGE`` (10
+       against 126). The twenty consumers of that test share one producer
+       instance, so under the limit it no longer fills the buffer and no
+       longer exercises expiry. ``test-unit-ob`` checks the rules against a
+       list model written with the RTL from the specification.
+   * - ``OB_SUPERSEDED`` summed as a training drop
+     - The kernel tests add ``OB_SUPERSEDED`` to their training drops, and
+       the drop accounting of the scoreboard treats it as lost stride
+       records and as a timing drop, although ``interface.rst`` says it is
+       not a training drop. ``test-top-kernel_colscan`` fails on this alone
+       (2 superseded, no expiry, coverage 100.0%), and the MEASURE line of
+       ``test-top-kernel_spmv8_rows`` gives 29,064 where the training drops
+       are 8.
