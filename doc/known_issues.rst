@@ -80,10 +80,14 @@ Design
        ``x[col]`` observations keep their entries. The RTL still expires 8
        observations (``DROP_OB_EXPIRE``) over 53,830 loads, so the zero
        training drop target is missed on this kernel by 8, while coverage is
-       98.7%, 16,712 of 16,936 (``test-top-kernel_spmv8_rows``). The cause of
-       the 8 was not traced. The model does not yet apply the instance
-       limit, so the test fails on the direct candidates that the RTL forms
-       and the model does not.
+       98.7%, 16,712 of 16,936 (``test-top-kernel_spmv8_rows``). A probe
+       build that printed every expiry showed all 8 in the kernel's first 90
+       cycles. The first op of each producer allocates its entry and, by
+       rule, applies and purges nothing, so the observations made before it
+       wait for the producer's next op beside the new ones and fill the
+       buffer once. The model does not yet apply the instance limit, so the
+       test fails on the direct candidates that the RTL forms and the model
+       does not.
    * - Tree walks are barely covered
      - In the memory-timing replay 7.2% of the tree kernel's demand L1
        misses are covered (``make test-timing-tree``). A hop chase follows

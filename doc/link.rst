@@ -197,6 +197,10 @@ never exceeds 33, the depth of a bank queue and the table read.
        was freed by a switch while its op count was not zero (up to 16 per
        cycle, carried over)
 
+``OB_SUPERSEDED`` is presented one cycle after the write and
+``DROP_OB_EXPIRE`` two cycles after it, because the expired and freed
+entries are registered before they are summed.
+
 The write logic of both lanes runs in the write cycle, on the registered
 entries, the staged observations and the removals of the two banks. Each
 entry's rank among the live entries, and among the live entries of each

@@ -336,9 +336,13 @@ module mpf_link_ob #(
     end
   end
 
-  // counts: an expired live entry, and a stale one that its op still waits for
+  // counts: an expired live entry, and a stale one that its op still waits
+  // for; the victims are registered and summed a cycle later to keep the
+  // reductions off the write path
   reg [L-1:0] expire;
   reg [N-1:0] freed;
+  reg [L-1:0] expire_reg;
+  reg [N-1:0] freed_reg;
   reg [  4:0] expire_sum;
   always @(*) begin : p_expire
     integer i;
@@ -347,15 +351,28 @@ module mpf_link_ob #(
     for (b = 0; b < L; b = b + 1) begin
       expire[b] = evict[b] && (target[b] & (~stale_reg | awaited)) != {N{1'b0}};
     end
-    freed = {N{1'b0}};
-    if (ctx_switch) begin
-      for (i = 0; i < N; i = i + 1) begin
-        freed[i] = kept[i] && stale_reg[i] && !target[0][i] && !target[1][i] && awaited[i];
-      end
-    end
-    expire_sum = {4'd0, expire[0]} + {4'd0, expire[1]};
     for (i = 0; i < N; i = i + 1) begin
-      expire_sum = expire_sum + {4'd0, freed[i]};
+      freed[i] = ctx_switch && kept[i] && stale_reg[i] && !target[0][i] && !target[1][i] &&
+          awaited[i];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expire_reg <= {L{1'b0}};
+      freed_reg  <= {N{1'b0}};
+    end else begin
+      expire_reg <= expire;
+      freed_reg  <= freed;
+    end
+  end
+
+  always @(*) begin : p_expire_sum
+    integer i;
+
+    expire_sum = {4'd0, expire_reg[0]} + {4'd0, expire_reg[1]};
+    for (i = 0; i < N; i = i + 1) begin
+      expire_sum = expire_sum + {4'd0, freed_reg[i]};
     end
   end
 

@@ -190,7 +190,7 @@ module tb_ob;
     end
   endfunction
 
-  // one cycle: counts are sampled before the edge and registered nowhere in the unit
+  // one cycle, with the counts sampled before the edge
   task automatic step();
     @(negedge clk);
     expired_total += expire_count;
@@ -266,8 +266,10 @@ module tb_ob;
   endtask
 
   task automatic expect_counts(string where, longint expired, longint replaced);
-    if (expired_total != expired)
-      fail($sformatf("%s: DROP_OB_EXPIRE %0d, expected %0d", where, expired_total, expired));
+    // expiries leave a cycle after their write, so the last cycle's are still on the port
+    if (expired_total + expire_count != expired)
+      fail($sformatf(
+           "%s: DROP_OB_EXPIRE %0d, expected %0d", where, expired_total + expire_count, expired));
     if (superseded_total != replaced)
       fail($sformatf("%s: OB_SUPERSEDED %0d, expected %0d", where, superseded_total, replaced));
   endtask
