@@ -73,38 +73,21 @@ Design
 
    * - Item
      - Reason
-   * - ``kernel_spmv8_rows`` overflows the observation buffer
+   * - ``kernel_spmv8_rows`` still expires observations
      - Every ``col_idx`` and ``val`` load of a row is a consumer of
-       ``row_ptr[i]``, so 16 observations wait for the next row's op beside
-       the eight ``x[col]`` observations, beyond the 16 entries of the
-       buffer. The RTL of this branch, which keeps every observation of an
-       instance, expires 30,220 observations (``DROP_OB_EXPIRE``) over 53,830
-       loads and recognizes 9,430, a coverage of 55.7%. The model with the
-       limit of four observations per producer instance supersedes 29,056,
-       expires 8 and recognizes 16,712 of the L set of 16,936
-       (``test-top-kernel_spmv8_rows``), so even with the limit the zero
-       training drop target is missed on this kernel by 8 expiries.
-   * - Tests awaiting the observation buffer and short-stride rules
-     - ``interface.rst`` now limits the buffer to four observations per
-       producer instance, counts the observation losses at a switch and of
-       ops that miss their tag, and counts the distance of a stride shorter
-       than a line in lines. The model follows it, and the RTL of this branch
-       does not yet. The tests of ``TOP_SPEC_PENDING`` in ``dv/tb.mk`` fail
-       on it and are kept out of the verdict until the RTL is merged:
-       ``ob_supersede`` (``OB_SUPERSEDED`` 0 against 48), ``ob_switch_loss``
-       (``DROP_OB_EXPIRE`` 0 against 4 and 8), ``self_obs_tag_miss``
-       (``DROP_OB_PURGE`` 0 against 23), ``list_walk``, ``list_cyclic``,
-       ``list_null``, ``list_switch`` and ``withdraw`` (``DROP_OB_PURGE`` one
-       below the model, the first op of a self-link walk), and
-       ``stride_short``, ``one_pc_loop``, ``stride_table``, ``stride_reset``,
-       ``noncanon_null``, ``dropped_producer``, ``reset_traffic``,
-       ``latency``, ``drop_xlat_wait``, ``drop_queue_stride``,
-       ``kernel_spmv``, ``kernel_isort``, ``kernel_stride``,
-       ``kernel_colscan`` and ``timing_stride`` (stride prefetches of strides
-       shorter than a line at ``a + D * stride``, which the model does not
-       expect). ``kernel_colscan`` also counts ``OB_SUPERSEDED`` 0 against
-       2. The six synthetic traces pass. The timing replays other than
-       ``timing_stride`` were not run for this change.
+       ``row_ptr[i]``. The buffer keeps four observations of each instance
+       and supersedes the rest (29,056 ``OB_SUPERSEDED``), so the eight
+       ``x[col]`` observations keep their entries. The RTL still expires 8
+       observations (``DROP_OB_EXPIRE``) over 53,830 loads, so the zero
+       training drop target is missed on this kernel by 8, while coverage is
+       98.7%, 16,712 of 16,936 (``test-top-kernel_spmv8_rows``). A probe
+       build that printed every expiry showed all 8 in the kernel's first 90
+       cycles. The first op of each producer allocates its entry and, by
+       rule, applies and purges nothing, so the observations made before it
+       wait for the producer's next op beside the new ones and fill the
+       buffer once. The model does not yet apply the instance limit, so the
+       test fails on the direct candidates that the RTL forms and the model
+       does not.
    * - Tree walks are barely covered
      - In the memory-timing replay 7.2% of the tree kernel's demand L1
        misses are covered (``make test-timing-tree``). A hop chase follows
@@ -253,21 +236,27 @@ Verification
    * - Observation buffer timing in the model
      - The model runs every link op in its own retire group, before the
        group's observations are written. An op that waits in a bank queue
-       frees its observations later in the RTL, so with a full buffer and a
-       queue backlog the two can count different expiries and supersessions.
-       The model times the ops of each bank only for the stale entries of a
-       context switch, and without queue overflow (``verification.rst``,
-       Reference model). This was found by reading the rules, and no test has
-       probed it apart from ``ob_switch_loss``.
-   * - Stride unit testbench and counter 4
-     - ``dv/unit/stride/tb_stride.sv`` still adds counter 4 to its count of
-       dropped records, although counter 4 is now ``OB_SUPERSEDED`` of
-       ``mpf_link``. Found by reading, and ``test-unit-stride`` was not run
-       for this change.
-   * - Short-stride distance hidden by the D limit allowance
-     - A stride prefetch at a distance that is not ``LIMITS.D`` lines is
-       taken for a move of the D limit by the accuracy monitor (the item D
-       limit in the model, above), so the scoreboard allows it. On the RTL of this branch,
-       which still prefetches ``a + D * stride`` for a stride shorter than a
-       line, ``test-top-stride_switch`` passes. ``stride_short`` and the hand
-       count of ``stride_table`` compare the lines exactly.
+       frees its observations later in the RTL, so with a queue backlog the
+       two can count different expiries and supersessions, and an op can
+       lose to a supersession an observation that it would have applied
+       (review case R5-7). The RTL alone counts stale observations lost
+       while an op of the old generation waits (R4-2), because the model
+       has no queue. This was found by reading the rules, and no test has
+       probed it.
+   * - Observation buffer rules ahead of the model
+     - The model does not yet keep four observations per producer instance.
+       Until it does, ``test-top-kernel_spmv8_rows`` fails on direct
+       candidates that only the RTL forms, and ``test-top-drop_ob_expire``
+       fails on ``DROP_OB_EXPIRE`` (0 against 64) and ``DROP_OB_PURGE`` (10
+       against 126). The twenty consumers of that test share one producer
+       instance, so under the limit it no longer fills the buffer and no
+       longer exercises expiry. ``test-unit-ob`` checks the rules against a
+       list model written with the RTL from the specification.
+   * - ``OB_SUPERSEDED`` summed as a training drop
+     - The kernel tests add ``OB_SUPERSEDED`` to their training drops, and
+       the drop accounting of the scoreboard treats it as lost stride
+       records and as a timing drop, although ``interface.rst`` says it is
+       not a training drop. ``test-top-kernel_colscan`` fails on this alone
+       (2 superseded, no expiry, coverage 100.0%), and the MEASURE line of
+       ``test-top-kernel_spmv8_rows`` gives 29,064 where the training drops
+       are 8.
