@@ -716,8 +716,17 @@ In the back-to-back replay the list producer retires an op every one or two
 cycles, so it passes every chase within a few ops, and each restarted chase
 sends about one read. Over the whole cyclic-lists trace, ``DROP_FILTER``
 rose from 168 to 478 and ``CHASE_CYCLE`` fell from 378 to 0, since restarted
-chases end before they complete a pass of a short cycle. Why the 64-node
-list in particular loses value reads was not traced.
+chases end before they complete a pass of a short cycle.
+
+The 64-node list loses value reads to a lock between the restart period and
+the list length. The producer retires four ops in five cycles, and a
+restarted chase sends its first read two cycles after its allocation, with
+two later ops in its behind queue, so the op after them ends it. Each chase
+therefore reads one node, and the next one starts four ops further on.
+With 64 nodes the restarts fall on the same 16 nodes in every pass, and
+their lines stay in the recent-line filter after the first pass, because
+the walk requests no other line. A monitor trace of the run showed 626
+restarts on 18 distinct nodes, all four ops apart after the first few.
 
 Synthesis
 ---------

@@ -130,8 +130,22 @@ Design
        node lines of the 64-node list value-read while walked fell from 60
        of 63 to 18 of 63 with the walk check that holds up to two ops behind
        a new chase, while the 1,500-node list rose from 92 to 338 of 866 and
-       the memory-timing replay reads 62 of 63. The cause has not been
-       traced.
+       the memory-timing replay reads 62 of 63. The producer retires four
+       ops in five cycles there. A restarted chase sends its first read two
+       cycles after its allocation, when two later ops are already held, and
+       the op after them ends it with ``CHASE_OFFWALK``. So a chase restarts
+       every five cycles, four ops apart, and reads one node. Because 64 is
+       a multiple of four, the restarts fall on the same 16 nodes in every
+       pass (626 restarts on 18 distinct nodes), and after the first pass
+       their lines stay in the recent-line filter, because no other line is
+       requested, so every later read of them gets ``DUP``. The 1,500-node
+       list locks the same way (625 restarts on 375 nodes in 1.7 passes).
+       The period
+       comes from the walk rules of ``interface.rst`` and the two-cycle
+       issue latency, so no change local to ``mpf_chase`` removes the lock.
+       A shorter issue path only changes the period, and lists of another
+       length would lock instead. The cause was traced with a monitor bound
+       to ``mpf_chase`` in a build outside the repository.
    * - Dropped producer ops
      - The walk check follows one dropped producer op while the chase is at
        least two hops ahead. Two dropped ops in a row, or one dropped op with
