@@ -704,8 +704,8 @@ its read-table index as ``m_l2_req_tag``. The L2 must answer every value read
 it accepts, in any order. An answer is matched on tag and echoed line. One that
 matches no live read is discarded (``DROP_RSP_UNMATCHED``). An answer with
 ``m_l2_rsp_error`` ends the chains waiting on it (``DROP_L2_ERR``). Every
-chase entry waiting on an answered read, whether it sent the read or joined
-it, gets the word or its notice within 34 cycles of the answer.
+chase read that waits on an outstanding read, its own or one it joined, gets
+its word or notice within 34 cycles of the answer.
 
 An answered line is kept in a four-line value buffer only while a slot is
 free of words still to be delivered. When all four slots are held, the line
