@@ -22,14 +22,10 @@ module mpf_dep_order (
   wire [KEY_W-1:0] a_key = {!a_old, !a_wrapped, a_stamp, a_hash};
   wire [KEY_W-1:0] b_key = {!b_old, !b_wrapped, b_stamp, b_hash};
 
-  // one magnitude compare gives both orders
-  wire a_greater = a_key > b_key;
-  wire key_equal = a_key == b_key;
-  wire b_greater = !a_greater && !key_equal;
-
-  // equal chains tie to the lower item, which is a
+  // one magnitude compare gives both orders, equal keys tie to the lower
+  // item, which is a
+  assign a_beats_b = a_key >= b_key;
+  assign b_beats_a = !a_beats_b;
   assign same      = a_stamp == b_stamp && a_hash == b_hash;
-  assign a_beats_b = a_greater || (same && !b_greater);
-  assign b_beats_a = b_greater;
 
 endmodule

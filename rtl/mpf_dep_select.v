@@ -11,7 +11,8 @@ module mpf_dep_select #(
     output wire [`MPF_LANES*CHAIN_W-1:0] second
 );
 
-  localparam integer TABLE_ITEMS = 4 * `MPF_LANES;
+  localparam integer LANE_ITEMS = 4;
+  localparam integer TABLE_ITEMS = LANE_ITEMS * `MPF_LANES;
   localparam integer HASH_LSB = `MPF_STAMP_W;
   localparam integer OLD_BIT = CHAIN_W - 2;
   localparam integer VALID_BIT = CHAIN_W - 1;
@@ -95,8 +96,17 @@ module mpf_dep_select #(
       integer                   y;
       integer                   m;
 
+      // A lane can only take the table reads of its own and older lanes and
+      // the new chains of older lanes. The other items are tied off here
+      // because the member bits arrive through a port and the hierarchical
+      // flow does not carry their constants across it.
       for (a = 0; a < ITEMS; a = a + 1) begin : g_present
-        assign present[a] = member[lane*ITEMS+a] && item[a*CHAIN_W+VALID_BIT];
+        if ((a < TABLE_ITEMS && a < LANE_ITEMS * (lane + 1)) || (a >= TABLE_ITEMS && a < TABLE_ITEMS + lane))
+        begin : g_reach
+          assign present[a] = member[lane*ITEMS+a] && item[a*CHAIN_W+VALID_BIT];
+        end else begin : g_out
+          assign present[a] = 1'b0;
+        end
       end
 
       // an item is second when it has a different chain above it, and no item above it has one
