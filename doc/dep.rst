@@ -314,9 +314,11 @@ The network runs in four steps.
    the item with no present member above it. An item *has a rival* when a
    present member above it has a different ``{hash, stamp}``. The second is
    the item that has a rival while no present member above it has one. Both
-   tests are a reduction over the 19 items, so the second is found in
-   parallel with the youngest, and each result is an AND-OR over the 19
-   items.
+   tests are a reduction over the items, so the second is found in parallel
+   with the youngest, and each result is an AND-OR over the items. Lane
+   ``k`` can only take the table reads of lanes 0 to ``k`` and the new
+   chains of lanes 0 to ``k - 1``, so its selection is built over 4, 9, 14
+   or 19 items for lanes 0 to 3.
 
 Because a lane's two youngest chains are the same whether its sources are
 merged first or all at once, the network gives the serial result. The table
@@ -405,29 +407,76 @@ lane multiplexer and the chain-select choice.
 Synthesis
 ---------
 
-.. list-table:: ``make synth-unit UNIT=dep SYNTH_HIERARCHICAL=1``, RTL ``837e6a9``, slow corner
+The unit is mapped with the module hierarchy kept (``SYNTH_HIERARCHICAL``
+in ``syn/config.mk``), so the flow reports ``mpf_dep`` and
+``mpf_dep_select`` separately. The decoders, the PC hashes and the 120
+``mpf_dep_order`` instances are flattened into their parents.
+
+.. list-table:: ``make synth-unit UNIT=dep``, slow corner, before placement
    :header-rows: 1
-   :widths: 45 55
+   :widths: 40 30 30
 
    * - Figure
-     - Value
+     - RTL ``1121e36``
+     - RTL ``6a2f906``
    * - Standard cells, macros
-     - 50,036, none
+     - 50,974, none
+     - 46,358, none
+   * - ``mpf_dep`` without the selection network
+     - 27,502 (3,815.2 um2)
+     - 27,502 (3,815.2 um2)
+   * - ``mpf_dep_select``
+     - 23,472 (2,694.4 um2)
+     - 18,856 (2,196.7 um2)
    * - Standard cell area
-     - 6,475.8 um2
+     - 6,509.6 um2
+     - 6,011.9 um2
    * - Worst setup slack
-     - +211 ps (``read_select_reg`` to ``m_rec_obs_hash``, against the
-       500 ps output delay)
+     - +183 ps
+     - +244 ps
    * - Total negative slack
      - 0 ps
+     - 0 ps
    * - Register to register
-     - +834 ps (``read_select_reg`` to ``dt_chain1_reg``)
+     - +849 ps
+     - +884 ps
    * - Named path ``dep lane bypass``
-     - +834 ps, the same path
+     - +850 ps
+     - +884 ps
 
-The run takes 14 minutes 27 seconds in Yosys, mapping included. The report
-applies the checks of ``syn/sta.tcl`` to every leaf cell of the hierarchical
-netlist, as that script now does itself.
+The worst path of both runs runs from ``read_select_reg`` through the table
+read and the observation choice to ``m_rec_obs_hash`` or
+``m_rec_obs_stamp``, against the 500 ps output delay. The named path runs
+from ``read_select_reg`` to ``dt_chain1_reg``. Yosys took 18 and 21 minutes
+on a shared machine with a load of about 30.
+
+The cells follow from the size of the table and its ports rather than from
+any one structure. In ``mpf_dep`` there are 2,883 flops (1,736 of them the
+table and 256 the chain-select bits), 4,464 buffers and 13,325 AND-OR cells
+(AO22, AO221, AO222, AO32, AO21 and OR4). Judging by the cell types, the
+AND-OR cells are the eight table reads, which select 8 x 56 bits from 31
+registers (13,888 product terms), and the table write, in which each of the
+1,736 table bits takes one of four lane results or its own marked value. The
+old-chain marking is one 2-bit compare per chain. ``mpf_dep_select`` holds
+120 pairwise 28-bit order compares and 168 26-bit equality compares (3,892
+XOR and XNOR cells) and the per-lane selection. One ``mpf_dep_order`` mapped
+alone (``make synth-unit UNIT=dep_order``) has 117 cells, so the compares
+are most of the module.
+
+One structure was larger than the design needs. Each lane's selection was
+built over all 19 items, although a lane never takes the items of younger
+lanes. The member bits that exclude them are constant in ``mpf_dep``, but
+the flow maps ``mpf_dep_select`` on its own and does not carry constants
+across its ports, so all four lanes were mapped at full size. The lane
+range is now applied inside ``mpf_dep_select``, and the pair order is one
+``>=`` compare of the two keys. This removed 4,616 cells (9.1%) and
+497.7 um2, and the slack rose because the selection network became smaller.
+The rest is set by eight read ports and four write ports of 31 two-chain
+registers and by the pairwise order of 16 table reads, which the
+specification and the one-cycle lane bypass need. The pairwise order cannot
+assume that chain 0 ranks above chain 1 of one register in the DT cycle,
+because the order of two old chains depends on whether their stamps lie
+above the counter, which changes as the counter advances.
 
 Technology mapping of the flattened unit did not finish. At the previous
 version the ABC input held 140,381 AND nodes at 150 levels, and the first
