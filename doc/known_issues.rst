@@ -93,6 +93,20 @@ Design
        every record trains without a drop. ``mpf_stride`` has 261,142 cells
        and 30,217.8 um2 (``make synth-unit UNIT=stride``), about 3.3 times
        the area of the earlier version with a training cache and RAM macros.
+   * - Short strides against the model
+     - ``mpf_stride_cand`` counts the distance of a stride shorter than a
+       line in lines, as ``interface.rst`` now states, but the reference model
+       in ``dv/model`` still targets ``a + D * stride`` for every stride. The
+       top-level tests that meet short strides therefore fail on stride
+       candidates the model does not expect, and they are not in
+       ``TOP_KNOWN_FAIL``. Of the tests run, ``stride_table``,
+       ``stride_reset``, ``stride_switch``, ``same_cycle_raw``,
+       ``four_lane_chain``, ``dropped_producer``, ``switch_traffic``,
+       ``reset_traffic`` and the kernels ``stride``, ``spmv``, ``spmv8``
+       and ``colscan`` (also their timing replays) fail in this way, and
+       ``kernel_tree`` passes. The rest of the suite was not run. The unit
+       test, whose reference follows the new rule, passes
+       (``make test-unit-stride``).
    * - Micro-TLB not tagged with the ASID
      - The micro-TLB assumes the ASID changes only with a context switch
        event, as ``interface.rst`` requires of the core.

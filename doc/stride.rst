@@ -351,6 +351,27 @@ The stage figures were read from the same netlist with OpenSTA. The unit
 with the 16-entry training cache and the table in six ``fakeregfile_64x64``
 macros had 61,144 cells and 9,066.0 um2.
 
+The short-stride steps were added to candidate stage 1 after that run, and
+the whole unit has not been synthesized with them. ``mpf_stride_cand``
+mapped on its own shows what they cost.
+
+.. list-table:: ``make synth-unit UNIT=stride_cand``, slow corner, before placement
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Without short steps (``1121e36``)
+     - With short steps
+   * - Register to register
+     - +870 ps (stage 1 into ``c2_product_reg``)
+     - +828 ps (stage 1 into ``c2_previous_reg``)
+   * - Standard cells
+     - 8,961
+     - 9,437
+   * - Area
+     - 1,197.8 um2
+     - 1,238.1 um2
+
 Verification
 ------------
 
