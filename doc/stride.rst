@@ -438,5 +438,5 @@ requires every other counter to stay at zero.
 The bound checker ``rtl/sva/mpf_stride_checker.sv`` checks the verdict
 timing, tags unique within every set written, an invalid way taken first, a
 write of one way by both lanes only for one PC, the one-step movement of
-``Q``, a new entry at ``Q = 0``, and the output queue bound and drop
-condition.
+``Q``, a new entry at ``Q = 0``, the output queue bound and drop condition,
+and that no counter other than ``DROP_QUEUE_STRIDE`` is counted.

@@ -23,7 +23,8 @@ module mpf_stride_checker #(
     input logic [                  `MPF_REC_LANES*`MPF_Q_W-1:0] up_old_q,
     input logic [                  `MPF_REC_LANES*`MPF_Q_W-1:0] up_new_q,
     input logic [                                          2:0] cand_count,
-    input logic [                                          1:0] cand_drops
+    input logic [                                          1:0] cand_drops,
+    input logic [              `MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] m_cnt_inc
 );
 
   localparam int LANES = `MPF_REC_LANES;
@@ -106,6 +107,17 @@ module mpf_stride_checker #(
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) cand_count <= 3'd4);
 
+  // DROP_QUEUE_STRIDE is the only count of the unit
+  logic [`MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] own_fields;
+
+  always_comb begin
+    own_fields = '0;
+    own_fields[`MPF_CNT_DROP_QUEUE_STRIDE*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = '1;
+  end
+
+  a_only_own_counter :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_cnt_inc & ~own_fields) == '0);
+
   a_queue_drop_only_full :
   assert property (@(posedge clk) disable iff (!rst_n) cand_drops != 0 |-> $past(
       cand_count
@@ -136,5 +148,6 @@ bind mpf_stride mpf_stride_checker #(
     .up_old_q       ({u_update.q_1, u_update.q_0}),
     .up_new_q       ({u_update.new_q_1, u_update.new_q_0}),
     .cand_count     (u_cand.fifo_count_reg),
-    .cand_drops     (u_cand.m_drop_count)
+    .cand_drops     (u_cand.m_drop_count),
+    .m_cnt_inc      (m_cnt_inc)
 );
