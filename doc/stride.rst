@@ -372,6 +372,43 @@ mapped on its own shows what they cost.
      - 1,197.8 um2
      - 1,238.1 um2
 
+Short strides in the memory-timing replay
+-----------------------------------------
+
+Counting the distance of a short stride in lines moves its target ``D``
+lines ahead. At ``D`` strides the target of a short stride often lay in the
+load's own line or the next. The replay figures below were taken with
+``make test-timing-<trace>`` before the change (``1121e36``) and with it
+(``1285f32``, which also held the dependence selection change of
+``6a2f906``). With the change every one of these runs reports FAIL, because
+the model still uses the old rule (see ``known_issues.rst``). The figures
+are the design's own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Trace
+     - Covered L1 misses
+     - Useful prefetches
+     - Requests per 1,000 loads
+   * - ``stride``
+     - 36.6% to 36.6% (6,014 to 6,015 of 16,432)
+     - 67.8% to 67.2%
+     - 236.8 to 237.1
+   * - ``spmv``
+     - 74.1% to 87.9%
+     - 92.9% to 93.4%
+     - 334.1 to 333.8
+   * - ``spmv8``
+     - 85.0% to 90.7%
+     - 98.6% to 99.7%
+     - 329.4 to 329.1
+   * - ``colscan``
+     - 77.0% to 85.1%
+     - 81.2% to 88.5%
+     - 166.4 to 150.5
+
 Verification
 ------------
 
