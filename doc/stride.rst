@@ -351,6 +351,64 @@ The stage figures were read from the same netlist with OpenSTA. The unit
 with the 16-entry training cache and the table in six ``fakeregfile_64x64``
 macros had 61,144 cells and 9,066.0 um2.
 
+The short-stride steps were added to candidate stage 1 after that run, and
+the whole unit has not been synthesized with them. ``mpf_stride_cand``
+mapped on its own shows what they cost.
+
+.. list-table:: ``make synth-unit UNIT=stride_cand``, slow corner, before placement
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Without short steps (``1121e36``)
+     - With short steps
+   * - Register to register
+     - +870 ps (stage 1 into ``c2_product_reg``)
+     - +828 ps (stage 1 into ``c2_previous_reg``)
+   * - Standard cells
+     - 8,961
+     - 9,437
+   * - Area
+     - 1,197.8 um2
+     - 1,238.1 um2
+
+Short strides in the memory-timing replay
+-----------------------------------------
+
+Counting the distance of a short stride in lines moves its target ``D``
+lines ahead. At ``D`` strides the target of a short stride often lay in the
+load's own line or the next. The replay figures below were taken with
+``make test-timing-<trace>`` before the change (``1121e36``) and with it
+(``1285f32``, which also held the dependence selection change of
+``6a2f906``). With the change every one of these runs reports FAIL, because
+the model still uses the old rule (see ``known_issues.rst``). The figures
+are the design's own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Trace
+     - Covered L1 misses
+     - Useful prefetches
+     - Requests per 1,000 loads
+   * - ``stride``
+     - 36.6% to 36.6% (6,014 to 6,015 of 16,432)
+     - 67.8% to 67.2%
+     - 236.8 to 237.1
+   * - ``spmv``
+     - 74.1% to 87.9%
+     - 92.9% to 93.4%
+     - 334.1 to 333.8
+   * - ``spmv8``
+     - 85.0% to 90.7%
+     - 98.6% to 99.7%
+     - 329.4 to 329.1
+   * - ``colscan``
+     - 77.0% to 85.1%
+     - 81.2% to 88.5%
+     - 166.4 to 150.5
+
 Verification
 ------------
 
@@ -417,5 +475,5 @@ requires every other counter to stay at zero.
 The bound checker ``rtl/sva/mpf_stride_checker.sv`` checks the verdict
 timing, tags unique within every set written, an invalid way taken first, a
 write of one way by both lanes only for one PC, the one-step movement of
-``Q``, a new entry at ``Q = 0``, and the output queue bound and drop
-condition.
+``Q``, a new entry at ``Q = 0``, the output queue bound and drop condition,
+and that no counter other than ``DROP_QUEUE_STRIDE`` is counted.
