@@ -468,9 +468,9 @@ Timing
 ------
 
 Sums of 64 bits or more (the 16 ``beta_i`` subtractions, the four candidate
-sums and the run-ahead address) use ``mpf_link_add``, one adder with the
-carry in placed on an extra low bit, which the flow maps as a parallel-prefix
-adder.
+sums and the run-ahead address), and the 16 47-bit sums of the range test,
+use ``mpf_link_add``, one adder with the carry in placed on an extra low bit,
+which the flow maps as a parallel-prefix adder.
 
 The second stage runs from the OB and the bank registers to the registers
 of the selected observations. Each OB entry's rank among the candidates of the
@@ -529,66 +529,66 @@ Synthesis
    :widths: 40 30 30
 
    * - Figure
-     - RTL ``61dec99``
-     - RTL ``b8e4d76``
+     - RTL ``b8e4d76`` (subtraction in the second stage)
+     - RTL ``2f94a37`` (subtraction in the third stage)
    * - Standard cells, macros
-     - 215,814, 60
      - 216,481, 60
+     - 249,090, 60
    * - Standard cell, macro and total area (um2)
-     - 28,707.3, 16,511.3, 45,218.6
      - 28,744.6, 16,511.3, 45,255.9
+     - 31,996.8, 16,511.3, 48,508.1
    * - Worst setup slack
-     - -248 ps (input ``ctx_gen`` to ``s3_obs_fits_reg``)
      - -97 ps (register to register)
+     - +261 ps (register to register)
    * - Total negative slack
-     - -4,132 ps
      - -403 ps
+     - 0 ps
    * - Register to register
-     - -81 ps (``s2_hash_reg`` to ``s3_obs_fits_reg``)
-     - -97 ps (same path, bank 1)
+     - -97 ps (``s2_hash_reg`` to ``s3_obs_fits_reg``, bank 1)
+     - +261 ps (``s3_forward_reg`` to ``u_flip.flip_count_reg``)
    * - Named path ``link compare-and-update loop``
-     - +1,166 ps
      - +1,162 ps
-   * - Second stage, OB registers to ``beta_i`` registers
-     - +212 ps (``prod_hash_reg`` to ``s3_obs_beta_reg``)
+     - +976 ps
+   * - Second stage into the third-stage registers
+     - -97 ps (into ``s3_obs_fits_reg``)
+     - +368 ps (``s2_hash_reg`` to ``s3_purge_reg``); +872 ps into
+       ``s3_obs_valid_reg``, +1,156 ps into ``s3_obs_va_reg``
+   * - Third stage into the flip queue, outputs and write-back
      - not measured
-   * - Third stage into the flip, allocation and candidate registers
-     - +292 ps (``s3_forward_reg`` to ``flip_count_reg``)
-     - not measured
+     - +261 ps into ``u_flip``, +507 ps into ``u_out``, +636 ps into
+       ``wb_entry_reg``
+   * - Third stage from the selected observations
+     - not applicable
+     - +738 ps (``s3_obs_va_reg`` through the range test to
+       ``u_flip.flip_count_reg``)
 
 The macros are ``fakeregfile_128x64``. ``s2_hash_reg`` is named
 ``ob_op_hash`` in the netlist. Inputs and outputs carry 500 ps of delay.
 
-The run of ``61dec99`` takes 21 minutes 43 seconds in Yosys, mapping
-included, and that of ``b8e4d76`` 30 minutes 54 seconds on a shared machine.
-The report applies the checks of ``syn/sta.tcl`` to every leaf cell of the
-hierarchical netlist, and the two stage rows of ``61dec99`` use the same
-worst-path search between the register groups named.
+The run of ``2f94a37`` took 29 minutes 36 seconds in Yosys, mapping
+included, on a shared machine, that of ``b8e4d76`` 30 minutes 54 seconds. The
+report applies the checks of ``syn/sta.tcl`` to every leaf cell of the
+hierarchical netlist. The stage rows of ``2f94a37`` use the same worst-path
+search between the register groups named, run on the same netlist.
 
-The second stage, estimated at or over 2.5 ns, is the one failing
-register-to-register path. It runs from the op's hash through the OB
-candidate compare, the rank count, the one-hot selection, the bank's
-observation multiplexer and the 68-bit subtraction into the range check.
-The same measurement gave +56 ps at ``837e6a9`` and +9 ps at ``df68091``.
-At ``4b26ee1``, where the same-group entry selects late and the adder became
-one parallel-prefix sum, it gave -88 ps, with about 600 ps after the sum in
-the 48-bit test for the unusable marker, which the per-module mapping had
-built as a chain. That test now runs in the third stage (``61dec99``), and
-the path still misses by 81 ps. The inputs ``ctx_gen`` (-248 ps) and
-``ctx_switch`` (-191 ps) reach the same registers through the staged
-observation's valid bit, and ``ctx_gen`` also reaches the outputs through the
-generation checks (-45 ps against the 500 ps input and output delays). Since
-the old-generation ops drain, the staged observation's valid bit no longer
-depends on ``ctx_gen`` or ``ctx_switch``, and at ``b8e4d76`` no input or
-output path is among the failing ones. At ``5b6bbd9`` the expiry count was
-still combinational to ``m_cnt_inc`` and missed by 230 ps against the output
-delay, so it is now registered. The second stage still misses, by 189 ps at
-``5b6bbd9`` and 97 ps at ``b8e4d76``, on the same path, which shows how much
-the per-module mapping alone moves it. After the 111 ps clock-to-output
-delay, its report at ``5b6bbd9`` spends about 330 ps in the hash compare,
-500 ps in the rank count and compare, 340 ps in the selection, 180 ps in the
-bank's multiplexer, 990 ps in the subtraction and 220 ps in the range check.
-These misses are listed in ``known_issues.rst``.
+With the 16 ``beta_i`` sums in the third stage (`Timing`_) no path of the
+unit fails at the slow corner. The second stage, which missed by 81 to 189 ps
+in every run since ``4b26ee1`` (-97 ps at ``b8e4d76``, where its report spent
+about 330 ps in the hash compare, 500 ps in the rank count and compare,
+340 ps in the selection, 180 ps in the bank's multiplexer, 990 ps in the
+subtraction and 220 ps in the range check), now ends at the selected
+observations: the stamp pairing and the purge count are its longest paths
+(+368 ps into ``s3_purge_reg``, +872 ps into the applied flags) and the
+selected addresses have 1,156 ps to spare. In the third stage the range test
+from the registered addresses reaches the flip queue with 738 ps to spare, so
+the worst path stays the one through the forward multiplexer, slot match and
+``Q`` update into the flip count (+261 ps, +292 ps at ``61dec99``), and the
+compare-and-update loop keeps +976 ps with the sum-addressed compare in it.
+The fast tests cost 32,609 cells and 3,252.2 um2 of standard-cell area: per
+bank 16 carry-save compares and 64 carry-free equalities of up to 68 bits and
+16 sums of 47 bits. The stage registers hold 464 flops fewer per bank: the
+four addresses and the last value (320 bits) in place of the 16 betas and
+range bits (784).
 
 Technology mapping of the flattened unit did not finish. The ABC input of
 the previous version held 414,279 AND nodes at 210 levels, with 30,238
