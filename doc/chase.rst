@@ -777,6 +777,26 @@ are setup slacks at the slow corner.
      - 17,193.3
      - 199
      - 518
+   * - ``d5a6e26``
+     - 136,353
+     - 10
+     - 17,055.8
+     - 824.1
+     - 17,880.0
+     - 261
+     - 272
+
+The run of ``d5a6e26`` is the first after the split into seven modules, and
+the chase RTL has no other change since ``377395c``. The flow keeps the
+module hierarchy (``SYNTH_HIERARCHICAL`` in ``syn/config.mk``), so ABC maps
+``mpf_chase_alloc``, ``mpf_chase_walk`` and ``mpf_chase_report`` apart from
+the entry state, which costs 3,946 cells and 686.7 um2. The total negative
+slack is 0 ps. The worst path runs from the ``s_probe_index`` input through
+the walk check into the ``CHASE_LIFETIME`` and ``CHASE_OFFWALK`` counts of
+``mpf_chase_report``, and the register-to-register path from a flop of
+``mpf_chase`` whose name the netlist does not keep into the
+``CHASE_OFFWALK`` count. Yosys took 35 minutes of elapsed time on a shared
+machine.
 
 The run of ``377395c`` holds the walk check with its behind queues and the
 two-slot compare. Its worst path starts at the ``s_rnote_owner`` input and
