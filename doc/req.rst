@@ -324,7 +324,9 @@ Synthesis
 ---------
 
 Figures from ``make synth-unit UNIT=req`` at the slow corner before placement,
-on the RTL of commit ``85a02fc`` (the unit has not changed since). The run was
+on the RTL of commit ``85a02fc``. The round-robin delivery of ``b0b0467``
+(two 5-bit pointers and a masked pick for words and notices) has not been
+synthesized, so these figures do not include it. The run was
 made with ``SYNTH_HIERARCHICAL=1`` on the command line, which keeps
 ``mpf_req_filter`` as its own module. The default flattened run does not
 finish (see `Mapping time`_). The netlist was timed
