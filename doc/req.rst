@@ -323,33 +323,43 @@ counter totals are in the stated range.
 Synthesis
 ---------
 
-Figures from ``make synth-unit UNIT=req`` at the slow corner before placement,
-on the RTL of commit ``85a02fc``. The round-robin delivery of ``b0b0467``
-(two 5-bit pointers and a masked pick for words and notices) has not been
-synthesized, so these figures do not include it. The run was
-made with ``SYNTH_HIERARCHICAL=1`` on the command line, which keeps
-``mpf_req_filter`` as its own module. The default flattened run does not
-finish (see `Mapping time`_). The netlist was timed
-with the checks of ``syn/sta.tcl``, which skip hierarchical instances.
+Figures from ``make synth-unit UNIT=req`` at the slow corner before placement.
+The first run is on the RTL of commit ``85a02fc`` and was made with
+``SYNTH_HIERARCHICAL=1`` on the command line, which keeps ``mpf_req_filter``
+as its own module. The second is on the RTL of ``b0b0467``, with the
+round-robin delivery, and the flow now keeps the hierarchy by default
+(``syn/config.mk``). The default flattened run does not finish (see `Mapping
+time`_). The netlists were timed with the checks of ``syn/sta.tcl``, which
+skip hierarchical instances.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 30 35 35
 
    * - Figure
-     - Value
+     - ``85a02fc``
+     - ``b0b0467``
    * - Standard cells
      - 46,922
+     - 46,626
    * - Area
      - 6,862.7 um2
+     - 6,865.1 um2
    * - Worst setup slack
      - +825 ps (``m_l2_rsp_tag`` to a value-buffer line flop)
+     - +763 ps (``m_l2_rsp_tag`` to a value-buffer line flop)
    * - Total negative slack
+     - 0 ps
      - 0 ps
    * - Register to register
      - +1,424 ps (read-table line to a filter entry enable)
+     - +1,361 ps (``word_ptr_reg`` to ``m_word_data``)
    * - Yosys CPU time
      - 123 s
+     - 217 s
+
+The second run shared the machine with other jobs, so its CPU time is not
+comparable with the first.
 
 Mapping time
 ~~~~~~~~~~~~
