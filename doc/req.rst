@@ -358,9 +358,6 @@ skip hierarchical instances.
      - 123 s
      - 217 s
 
-The second run shared the machine with other jobs, so its CPU time is not
-comparable with the first.
-
 Mapping time
 ~~~~~~~~~~~~
 
