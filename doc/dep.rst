@@ -471,6 +471,12 @@ across its ports, so all four lanes were mapped at full size. The lane
 range is now applied inside ``mpf_dep_select``, and the pair order is one
 ``>=`` compare of the two keys. This removed 4,616 cells (9.1%) and
 497.7 um2, and the slack rose because the selection network became smaller.
+The outputs are unchanged. A SAT proof in Yosys, run once and not kept as a
+test, found no input on which the new ``mpf_dep_select`` differs from the
+old one given the same members with those outside each lane's range cleared,
+and ``make test-unit-dep`` and the top-level tests ``same_cycle_raw``,
+``four_lane_chain``, ``dropped_producer``, ``switch_traffic``,
+``reset_traffic``, ``kernel_spmv`` and ``kernel_tree`` pass with it.
 The rest is set by eight read ports and four write ports of 31 two-chain
 registers and by the pairwise order of 16 table reads, which the
 specification and the one-cycle lane bypass need. The pairwise order cannot
