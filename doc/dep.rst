@@ -476,7 +476,9 @@ test, found no input on which the new ``mpf_dep_select`` differs from the
 old one given the same members with those outside each lane's range cleared,
 and ``make test-unit-dep`` and the top-level tests ``same_cycle_raw``,
 ``four_lane_chain``, ``dropped_producer``, ``switch_traffic``,
-``reset_traffic``, ``kernel_spmv`` and ``kernel_tree`` pass with it.
+``reset_traffic``, ``kernel_spmv`` and ``kernel_tree`` pass with it when
+the stride candidates follow the rule of ``1121e36``, which the model still
+uses.
 The rest is set by eight read ports and four write ports of 31 two-chain
 registers and by the pairwise order of 16 table reads, which the
 specification and the one-cycle lane bypass need. The pairwise order cannot
