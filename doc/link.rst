@@ -213,6 +213,29 @@ candidate vectors of the second stage, and they feed only the counts, so
 neither the observation selection of the banks nor the write logic waits on
 them.
 
+.. list-table:: ``make synth-unit UNIT=link_ob`` at ``4b748b3``, slow corner, 500 ps input and output delays
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - Standard cells, area
+     - 32,469, 4,060.2 um2
+   * - Worst setup slack (op hash to the selected observations)
+     - +218 ps
+   * - Removals of the banks to the OB registers
+     - +752 ps
+   * - Staged observations to the OB registers
+     - +711 ps
+   * - Removals to ``superseded``
+     - +505 ps
+   * - Register to register
+     - +1,126 ps
+
+The removals may therefore arrive up to about 1.25 ns into the cycle. The
+unit run does not include the bank, so the whole write path is timed only by
+``make synth-unit UNIT=link``, which was not run for this version.
+
 Op rules
 ~~~~~~~~
 
