@@ -863,9 +863,12 @@ counter indices and offsets are in ``registers.rst``.
    * - ``DROP_RECORD``
      - Third or fourth user-mode load of a retire group.
    * - ``DROP_OB_EXPIRE``
-     - Observation expired from a full observation buffer.
+     - Observation expired from a full observation buffer, or stale
+       observation lost at a context switch while an op of its producer is
+       queued (`Link table`_).
    * - ``DROP_OB_PURGE``
-     - Observation of an older producer instance purged.
+     - Observation of an older producer instance purged, or self-observation
+       of an op whose tag misses.
    * - ``DROP_LINK_QUEUE``
      - Link op queue full.
    * - ``DROP_FLIP``

@@ -520,7 +520,11 @@ Event counts
    * - Counter
      - Counted
    * - ``DROP_OB_EXPIRE``
-     - Observation expired from a full OB (up to 2 per cycle)
+     - Observation expired from a full OB, and stale observation lost while
+       an op of its producer is queued (up to 16 per cycle)
+   * - ``OB_SUPERSEDED``
+     - Observation given up for a newer one of the same producer instance
+       beyond four (up to 2 per cycle)
    * - ``DROP_OB_PURGE``
      - Visible observation or self-observation of a hit producer that was
        not applied, self-observation of an op whose tag misses, and applied
@@ -541,11 +545,11 @@ Event counts
        buffer cleared by a switch (up to 8 per bank and cycle)
 
 Counts above 7 in one cycle are carried over and reported in later cycles, so
-the totals are exact. ``DROP_OB_EXPIRE``, ``OBS_RECOGNIZED``,
-``DROP_QUEUE_DIRECT``, ``DROP_FLIP`` and ``DROP_STALE`` leave one cycle after
-their event and ``DROP_OB_PURGE`` two
-cycles after the op's second stage, because their increments are registered
-to keep the counting off the stage paths.
+the totals are exact. ``OBS_RECOGNIZED``, ``DROP_QUEUE_DIRECT``,
+``DROP_FLIP`` and ``DROP_STALE`` leave one cycle after their event,
+``DROP_OB_EXPIRE`` and ``OB_SUPERSEDED`` two cycles after it, and
+``DROP_OB_PURGE`` two cycles after the op's second stage, because their
+increments are registered to keep the counting off the stage paths.
 
 Timing
 ------

@@ -307,12 +307,15 @@ a feedback event in cycle ``t`` is seen from cycle ``t + 3``. Reset and
      - ``0x104``
      - ``DROP_OB_EXPIRE``
      - mpf_link
-     - Each observation expired from a full observation buffer.
+     - Each observation expired from a full observation buffer, and each
+       stale observation lost at a context switch while an op of its
+       producer is queued.
    * - 2
      - ``0x108``
      - ``DROP_OB_PURGE``
      - mpf_link
-     - Each observation of an older producer instance purged.
+     - Each observation of an older producer instance purged, and each
+       self-observation of an op whose tag misses.
    * - 3
      - ``0x10c``
      - ``DROP_LINK_QUEUE``
