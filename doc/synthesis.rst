@@ -204,13 +204,13 @@ does not depend on the port budgets. Runs marked H used
      - Area (um2)
      - RTL
    * - ``mpf_dep`` (H)
-     - +211
+     - +244
      - 0
-     - +834
-     - 50,036
+     - +884
+     - 46,358
      - 0
-     - 6,475.8
-     - ``837e6a9``
+     - 6,011.9
+     - ``6a2f906``
    * - ``mpf_stride``
      - +483
      - 0
@@ -220,37 +220,37 @@ does not depend on the port budgets. Runs marked H used
      - 30,217.8
      - ``690b255``
    * - ``mpf_link`` (H)
-     - -248
-     - -4,132
-     - -81
-     - 215,814
+     - +261
+     - 0
+     - +261
+     - 249,090
      - 60
-     - 45,218.6
-     - ``61dec99``
+     - 48,508.1
+     - ``2f94a37``
    * - ``mpf_chase``
-     - +442
+     - +261
      - 0
-     - +856
-     - 100,206
+     - +272
+     - 136,353
      - 10
-     - 13,894.3
-     - ``4f7a33e``
+     - 17,880.0
+     - ``d5a6e26``
    * - ``mpf_xlat``
-     - +545
+     - +326
      - 0
-     - +1,143
-     - 19,206
+     - +620
+     - 20,441
      - 0
-     - 2,723.8
-     - ``70806ef``
+     - 2,919.8
+     - ``b673dea``
    * - ``mpf_req`` (H)
-     - +825
+     - +763
      - 0
-     - +1,424
-     - 46,922
+     - +1,361
+     - 46,626
      - 0
-     - 6,862.7
-     - ``85a02fc``
+     - 6,865.1
+     - ``b0b0467``
    * - ``mpf_acc``
      - +933
      - 0
@@ -299,7 +299,8 @@ loaded machine, and fails on two paths only. The second link stage misses
 by 108 ps (from the op's observation selection through the subtraction into
 ``s3_obs_fits_reg``), as in the unit run. The direct candidate buffer of
 link bank 0 (``va_reg``) reaches the notice queue of ``mpf_xlat``
-(``data_reg``) 87 ps late. That path has not been analysed.
+(``data_reg``) 87 ps late (`Direct candidate path into mpf_xlat`_).
+Both paths were changed in the RTL after that run.
 
 Named paths
 ~~~~~~~~~~~
@@ -327,9 +328,9 @@ Named paths
      - +834 (``837e6a9``)
      - +827
 
-The one failing register-to-register path of the unit runs is the second
-link stage (``link.rst``, Synthesis), which two restructurings brought from
-an estimated miss to -81 ps but did not close.
+No unit run has a failing register-to-register path. The second link stage,
+which two restructurings had brought only to -81 ps, closes at +368 ps since
+its 16 ``beta_i`` sums moved to the third stage (``link.rst``, Synthesis).
 
 Direct candidate path into mpf_xlat
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
