@@ -85,9 +85,8 @@ Design
        cycles. The first op of each producer allocates its entry and, by
        rule, applies and purges nothing, so the observations made before it
        wait for the producer's next op beside the new ones and fill the
-       buffer once. The model does not yet apply the instance limit, so the
-       test fails on the direct candidates that the RTL forms and the model
-       does not.
+       buffer once. The model counts the same 8 expiries and the same
+       29,056 supersessions, and the test fails on the training drops alone.
    * - Tree walks are barely covered
      - In the memory-timing replay 7.2% of the tree kernel's demand L1
        misses are covered (``make test-timing-tree``). A hop chase follows
@@ -100,20 +99,6 @@ Design
        every record trains without a drop. ``mpf_stride`` has 261,142 cells
        and 30,217.8 um2 (``make synth-unit UNIT=stride``), about 3.3 times
        the area of the earlier version with a training cache and RAM macros.
-   * - Short strides against the model
-     - ``mpf_stride_cand`` counts the distance of a stride shorter than a
-       line in lines, as ``interface.rst`` now states, but the reference model
-       in ``dv/model`` still targets ``a + D * stride`` for every stride. The
-       top-level tests that meet short strides therefore fail on stride
-       candidates the model does not expect, and they are not in
-       ``TOP_KNOWN_FAIL``. Of the tests run, ``stride_table``,
-       ``stride_reset``, ``stride_switch``, ``same_cycle_raw``,
-       ``four_lane_chain``, ``dropped_producer``, ``switch_traffic``,
-       ``reset_traffic`` and the kernels ``stride``, ``spmv``, ``spmv8``
-       and ``colscan`` (also their timing replays) fail in this way, and
-       ``kernel_tree`` passes. The rest of the suite was not run. The unit
-       test, whose reference follows the new rule, passes
-       (``make test-unit-stride``).
    * - Micro-TLB not tagged with the ASID
      - The micro-TLB assumes the ASID changes only with a context switch
        event, as ``interface.rst`` requires of the core.
@@ -267,24 +252,10 @@ Verification
        frees its observations later in the RTL, so with a queue backlog the
        two can count different expiries and supersessions, and an op can
        lose to a supersession an observation that it would have applied
-       (review case R5-7). The RTL alone counts stale observations lost
-       while an op of the old generation waits (R4-2), because the model
-       has no queue. This was found by reading the rules, and no test has
-       probed it.
-   * - Observation buffer rules ahead of the model
-     - The model does not yet keep four observations per producer instance.
-       Until it does, ``test-top-kernel_spmv8_rows`` fails on direct
-       candidates that only the RTL forms, and ``test-top-drop_ob_expire``
-       fails on ``DROP_OB_EXPIRE`` (0 against 64) and ``DROP_OB_PURGE`` (10
-       against 126). The twenty consumers of that test share one producer
-       instance, so under the limit it no longer fills the buffer and no
-       longer exercises expiry. ``test-unit-ob`` checks the rules against a
-       list model written with the RTL from the specification.
-   * - ``OB_SUPERSEDED`` summed as a training drop
-     - The kernel tests add ``OB_SUPERSEDED`` to their training drops, and
-       the drop accounting of the scoreboard treats it as lost stride
-       records and as a timing drop, although ``interface.rst`` says it is
-       not a training drop. ``test-top-kernel_colscan`` fails on this alone
-       (2 superseded, no expiry, coverage 100.0%), and the MEASURE line of
-       ``test-top-kernel_spmv8_rows`` gives 29,064 where the training drops
-       are 8.
+       (review case R5-7). For the stale observations lost at a switch
+       (R4-2) the model estimates when each bank's ops run, one per bank and
+       cycle with no queue overflow, so a test that fills a bank queue
+       across a switch can count differently in the two
+       (``verification.rst``). ``ob_switch_loss`` keeps about 20 cycles of
+       margin from that estimate. Found by reading the rules, and no test
+       has probed a queue backlog.

@@ -28,16 +28,9 @@ TOP_DROP := drop_pf_l1 drop_addr drop_xlat_wait drop_link_queue drop_ob_expire d
 	switch_burst ob_supersede ob_switch_loss self_obs_tag_miss stride_short
 TOP_TESTS += $(TOP_DROP)
 
-# tests that expect the observation buffer and short-stride rules of interface.rst, which the
-# RTL does not implement yet (doc/known_issues.rst)
-TOP_SPEC_PENDING := ob_supersede ob_switch_loss self_obs_tag_miss stride_short list_walk \
-	list_cyclic list_null list_switch withdraw noncanon_null dropped_producer reset_traffic latency \
-	one_pc_loop stride_table stride_reset drop_xlat_wait drop_queue_stride kernel_spmv kernel_isort \
-	kernel_stride kernel_colscan
-
 # failing tests listed in doc/known_issues.rst, run and reported but kept out of the verdict
-TOP_KNOWN_FAIL := kernel_spmv8_rows $(TOP_SPEC_PENDING)
-TIMING_KNOWN_FAIL := timing_stride
+TOP_KNOWN_FAIL := kernel_spmv8_rows
+TIMING_KNOWN_FAIL :=
 
 TB_VFLAGS := --binary --timing --assert -j $(NPROC) --x-initial unique --x-assign unique \
 	--timescale 1ns/1ps --output-split 8000 --output-split-cfuncs 1000 -Wno-fatal -Wno-lint -Wno-style --top-module tb_top -Mdir $(TB_DIR) -o Vtb_top \
