@@ -772,6 +772,15 @@ halves the K limit (minimum 1) and the D limit (minimum 1), and an accuracy
 above ``THRESH.HIGH`` / 256 raises each by one, up to ``LIMITS.K_MAX`` and
 ``LIMITS.D``. Both limits start at their register values after reset.
 
+The changes take effect at fixed cycles after the port events that cause
+them. For a 16th issue at ``m_l2_req`` in cycle ``t``, feedback up to cycle
+``t + 256`` is counted, and a link found useless is disabled from cycle
+``t + 258`` until cycle ``t + 258 + REENABLE`` (one cycle when ``REENABLE``
+is 0). After the 512th issue of an epoch in cycle ``t``, the new K and D
+limits apply from cycle ``t + 2``. A ``LIMITS`` write ending in cycle ``w``
+lowers a limit above its new maximum from cycle ``w + 1``, and a raised
+maximum does not raise a limit until an epoch ends.
+
 Context switch
 --------------
 
