@@ -5,7 +5,8 @@ TB_DIR := $(BUILD)/tb
 TB_BIN := $(TB_DIR)/Vtb_top
 TB_SV := dv/tb/tb_pkg.sv dv/tb/tb_top.sv
 TB_SVH := $(wildcard dv/tb/*.svh)
-TB_C := dv/model/mpf_env.c dv/model/mpf_model.c dv/model/mpf_unlimited.c
+TB_C := dv/model/mpf_env.c dv/model/mpf_model.c dv/model/mpf_unlimited.c dv/model/mpf_acc.c \
+	dv/model/mpf_floors.c
 TB_SVA ?= $(wildcard rtl/sva/*.sv)
 TB_RTL := $(shell grep -v '^+' rtl/mpf_sim.f) rtl/mpf_defs.vh
 TB_SEED ?= 7

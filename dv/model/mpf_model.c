@@ -7,10 +7,17 @@
 #define M48 ((1ull << 48) - 1)
 #define UNSURE_CYCLES 8
 #define HOP_CHAIN_MAX 64
+// A chase entry may apply the slots its producer had when it was allocated, up to 64 reads
+// or 16 instances earlier, so only a slot that has predicted the same way for that long
+// makes consumer needs.
+#define STEADY_HOP_OPS 64
+#define STEADY_RUNAHEAD_OPS 16
 #define OB_ENTRIES 16
 #define K_RANGE 16
-#define D_WINDOW 512
 #define ALLOWED_AT_D (1ull << 40)
+// cycles after a record or op in which its D limit is sampled or its link's state checked
+#define D_SAMPLE_CYCLES 16
+#define DISABLE_CHECK_CYCLES 64
 
 enum { SRC_VREAD, SRC_CHASE, SRC_DIRECT, SRC_STRIDE, NUM_SRC };
 
@@ -68,7 +75,7 @@ typedef struct {
   uint64_t matched;
   uint64_t allowed_matched;
   uint64_t runahead;
-  uint64_t vread_matched;
+  uint64_t own_link_matched;
   uint64_t duplicate;
   uint64_t ahead;
 } pc_stat_t;
@@ -88,6 +95,9 @@ typedef struct {
   uint16_t stamp;
   int hyst;
   slot_t slot[4];
+  int steady[4];
+  int steady_alpha[4];
+  int64_t steady_beta[4];
 } link_entry_t;
 
 typedef struct {
@@ -98,7 +108,9 @@ typedef struct {
   int src;
   uint64_t cycle;
   uint64_t left;
+  uint64_t last;
   int pc_index;
+  int duplicate;
 } bucket_t;
 
 // a chase read or consumer prefetch the block owes for one producer op
@@ -107,9 +119,22 @@ typedef struct {
   uint64_t va;
   int pf_id;
   uint64_t op;
+  int producer;
+  uint64_t run;
+  uint64_t source;
+  int64_t stride;
+  int k_limit;
 } chase_need_t;
 
-enum { NEED_HOP_READ, NEED_RUNAHEAD_READ, NEED_RUNAHEAD_CONSUMER };
+enum { NEED_HOP_READ, NEED_RUNAHEAD_READ, NEED_RUNAHEAD_CONSUMER, NEED_HOP_CONSUMER };
+
+// run-ahead runs of one producer: consecutive run-ahead ops at one stride
+typedef struct {
+  int active;
+  int64_t stride;
+  uint64_t seq;
+  int k_limit;
+} run_state_t;
 
 static struct {
   int epoch;
@@ -139,7 +164,6 @@ static struct {
   int pc_count;
   int pc_size;
   int pc_current;
-  uint64_t d_unsure_until;
 
   link_entry_t link[512];
   int hop_seen[512];
@@ -179,7 +203,13 @@ static struct {
   uint64_t need_count;
   uint64_t need_size;
   uint64_t need_op;
-  uint64_t need_taken_op;
+  chase_need_t need_taken;
+  run_state_t run[512];
+  map_t run_allowance;
+  uint64_t acc_optional;
+  uint64_t request_count;
+  map_t stride_lines;
+  uint64_t bucket_touched;
 } m;
 
 static const int alpha_of[4] = {1, 2, 4, 8};
@@ -215,21 +245,25 @@ static void expect_cand(int src, int type, uint64_t va, int pf_id) {
     b->cycle = m.cycle;
     b->left = 0;
     b->pc_index = m.pc_current;
+    b->duplicate = 0;
     *slot = m.bucket_count;
   }
+  m.bucket_touched = *slot;
   m.bucket[*slot - 1].left++;
+  m.bucket[*slot - 1].last = m.cycle;
   m.expected_total[src]++;
 }
 
 // Classifies an expected candidate by the checks that depend on nothing but its address, the
 // page table, the enables and the translation level, in the order of the candidate checks.
-static int cand_fate(int src, i128 target) {
+static int cand_fate(int src, i128 target, int pf_id) {
   int source_en = src == SRC_STRIDE ? (m.ctrl >> 1) & 1 : src == SRC_DIRECT ? (m.ctrl >> 2) & 1 : 1;
   uint64_t va = (uint64_t)target;
   uint64_t top = va >> 47;
   uint64_t pa;
   int flags;
   if (!(m.ctrl & 1) || !source_en) return FATE_DISABLED;
+  if (src != SRC_STRIDE && mpf_acc_disabled(pf_id, (int64_t)m.cycle)) return FATE_DISABLED;
   if (!m.xlat_en) return FATE_XLAT_OFF;
   if (!fits64(target) || (top != 0 && top != 0x1ffff)) return FATE_NONCANON;
   if (((va >> 12) & ((1ull << 36) - 1)) == 0) return FATE_NULL;
@@ -239,7 +273,7 @@ static int cand_fate(int src, i128 target) {
 }
 
 static void expect_checked(int src, int type, i128 target, int pf_id) {
-  m.fate[cand_fate(src, target)]++;
+  m.fate[cand_fate(src, target, pf_id)]++;
   m.last_expect_cycle = m.cycle;
   m.fate_seen = 1;
   if (m.op_active) m.op_cand++;
@@ -273,25 +307,74 @@ static int pc_stat_index(uint64_t pc) {
   return (int)*slot - 1;
 }
 
-// A stride prefetch issued at a distance other than LIMITS.D shows that the accuracy monitor
-// has moved the D limit. Stride candidates of the last D_WINDOW cycles and of the next ones
-// are then only allowed.
-static void stride_d_changed(void) {
-  m.d_unsure_until = m.cycle + D_WINDOW;
+// Expected candidates of one source (and one link tag, or any when negative) formed from a
+// cycle on become optional, because a change of the accuracy monitor may have reached them.
+static void make_optional(int src, int tag, uint64_t from) {
   for (uint64_t i = 0; i < m.bucket_count; i++) {
     bucket_t *b = &m.bucket[i];
-    if (b->src != SRC_STRIDE || !b->left || b->cycle + D_WINDOW < m.cycle) continue;
+    if (b->src != src || !b->left || b->last < from) continue;
+    if (tag >= 0 && (!((b->pf_id >> 11) & 1) || (b->pf_id & 0x7ff) != tag)) continue;
+    uint64_t *allowed = map_insert(&m.allowed, cand_key(b->epoch, b->type, b->line, b->pf_id));
+    if (*allowed == 0) m.allowed_total++;
+    *allowed = (*allowed & ALLOWED_AT_D) | ((uint64_t)b->pc_index + 1);
     m.optional += b->left;
-    m.expected_total[SRC_STRIDE] -= b->left;
-    m.pc_stat[b->pc_index].expected -= b->left;
+    m.acc_optional += b->left;
+    m.expected_total[src] -= b->left;
+    if (src == SRC_STRIDE) m.pc_stat[b->pc_index].expected -= b->left;
     b->left = 0;
   }
 }
 
+// The D limit of a record is sampled within D_SAMPLE_CYCLES after it.
+void model_acc_limits_changed(int64_t from) {
+  make_optional(SRC_STRIDE, -1, from > D_SAMPLE_CYCLES ? (uint64_t)(from - D_SAMPLE_CYCLES) : 0);
+}
+
+// A direct candidate meets the check of its link within DISABLE_CHECK_CYCLES after its op.
+void model_acc_link_disabled(int tag, int64_t from) {
+  make_optional(SRC_DIRECT, tag, from > DISABLE_CHECK_CYCLES ? (uint64_t)(from - DISABLE_CHECK_CYCLES) : 0);
+}
+
+static int d_limit(void) { return mpf_acc_d_limit((int64_t)m.cycle); }
+
+static int d_steady(void) {
+  int64_t change = mpf_acc_limit_change((int64_t)m.cycle);
+  return change < 0 || (uint64_t)change + D_SAMPLE_CYCLES < m.cycle;
+}
+
 static uint64_t line_key(int epoch, uint64_t line) { return mix64(line ^ (uint64_t)(epoch & 0xffff) << 58) | 1; }
 
+// A stride candidate that does not issue is a duplicate only when another request of its line
+// met it at the filter: one of the last FILTER_WINDOW requests when it was formed, or a request
+// within FILTER_RACE_CYCLES after it.
+#define FILTER_WINDOW 64
+#define FILTER_RACE_CYCLES 64
+
+static void stride_duplicate_formed(uint64_t line) {
+  uint64_t *requested = map_find(&m.requested, line_key(m.epoch, line));
+  uint64_t *recent = map_find(&m.stride_lines, line_key(m.epoch, line));
+  if (!recent) return;
+  bucket_t *b = &m.bucket[*recent - 1];
+  if (requested && m.request_count - *requested < FILTER_WINDOW) b->duplicate = 1;
+}
+
+static void stride_duplicate_after(uint64_t line) {
+  uint64_t *recent = map_find(&m.stride_lines, line_key(m.epoch, line));
+  if (!recent) return;
+  bucket_t *b = &m.bucket[*recent - 1];
+  if (b->left && b->last + FILTER_RACE_CYCLES >= m.cycle) b->duplicate = 1;
+}
+
+// A link prefetch carries its producer's link index, so a run-ahead producer's own
+// prefetches are known at the ports. A value read carries no pf_id and is not counted.
+static void own_link_match(int pc_index, int pf_id) {
+  if (pc_index < 0 || !((pf_id >> 11) & 1)) return;
+  if ((pc_hash(m.pc_stat[pc_index].pc) & 511) == ((pf_id >> 2) & 511)) m.pc_stat[pc_index].own_link_matched++;
+}
+
 int mpf_model_match(int min_epoch, int type, int64_t va_line, int pf_id) {
-  *map_insert(&m.requested, line_key(m.epoch, (uint64_t)va_line)) = 1;
+  *map_insert(&m.requested, line_key(m.epoch, (uint64_t)va_line)) = ++m.request_count;
+  stride_duplicate_after((uint64_t)va_line);
   for (int epoch = m.epoch; epoch >= min_epoch; epoch--) {
     uint64_t key = cand_key(epoch, type, (uint64_t)va_line, pf_id);
     uint64_t *slot = map_find(&m.expected, key);
@@ -299,6 +382,7 @@ int mpf_model_match(int min_epoch, int type, int64_t va_line, int pf_id) {
       m.bucket[*slot - 1].left--;
       m.expected_matched[src_of(type, pf_id)]++;
       if (src_of(type, pf_id) == SRC_STRIDE) m.pc_stat[m.bucket[*slot - 1].pc_index].matched++;
+      own_link_match(m.bucket[*slot - 1].pc_index, pf_id);
       return MATCH_EXPECTED;
     }
   }
@@ -308,8 +392,7 @@ int mpf_model_match(int min_epoch, int type, int64_t va_line, int pf_id) {
       int pc_index = (int)((*slot & (ALLOWED_AT_D - 1)) - 1);
       m.allowed_matched++;
       if (src_of(type, pf_id) == SRC_STRIDE) m.pc_stat[pc_index].allowed_matched++;
-      if (src_of(type, pf_id) == SRC_STRIDE && !(*slot & ALLOWED_AT_D)) stride_d_changed();
-      if (type == REQ_VREAD) m.pc_stat[pc_index].vread_matched++;
+      own_link_match(pc_index, pf_id);
       return MATCH_ALLOWED;
     }
   }
@@ -366,18 +449,22 @@ typedef struct {
 // unknown while the run-ahead flag may be changing, and then the candidate is only allowed.
 static void stride_candidate(verdict_t *v, const record_t *r, stride_entry_t *e, int expected) {
   int pf_id = v->set << 2 | v->way;
+  int d_now = d_limit();
   for (int d = 1; d <= 16; d++) {
     i128 target = (i128)(int64_t)r->va + (i128)d * v->stride;
     if (!fits64(target)) continue;
     allow_cand(REQ_PF_L2, (uint64_t)target, pf_id);
-    if (d == m.d) *map_find(&m.allowed, cand_key(m.epoch, REQ_PF_L2, ((uint64_t)target >> 6) & ((1ull << 58) - 1), pf_id)) |= ALLOWED_AT_D;
+    if (d == d_now) *map_find(&m.allowed, cand_key(m.epoch, REQ_PF_L2, ((uint64_t)target >> 6) & ((1ull << 58) - 1), pf_id)) |= ALLOWED_AT_D;
   }
-  uint64_t target = (uint64_t)((i128)(int64_t)r->va + (i128)m.d * v->stride);
-  uint64_t previous = (uint64_t)((i128)(int64_t)r->va + (i128)(m.d - 1) * v->stride);
-  int repeat = e->eligible && e->d == m.d && target >> 6 == previous >> 6;
+  uint64_t target = (uint64_t)((i128)(int64_t)r->va + (i128)d_now * v->stride);
+  uint64_t previous = (uint64_t)((i128)(int64_t)r->va + (i128)(d_now - 1) * v->stride);
+  int repeat = e->eligible && e->d == d_now && target >> 6 == previous >> 6;
   if (repeat && e->eligible_known) return;
-  if (expected && e->eligible_known && m.strict_stride && m.cycle >= m.d_unsure_until) {
-    expect_checked(SRC_STRIDE, REQ_PF_L2, (i128)(int64_t)r->va + (i128)m.d * v->stride, pf_id);
+  if (expected && e->eligible_known && m.strict_stride && d_steady()) {
+    expect_checked(SRC_STRIDE, REQ_PF_L2, (i128)(int64_t)r->va + (i128)d_now * v->stride, pf_id);
+    uint64_t line = (target >> 6) & ((1ull << 58) - 1);
+    *map_insert(&m.stride_lines, line_key(m.epoch, line)) = m.bucket_touched;
+    stride_duplicate_formed(line);
     m.pc_stat[m.pc_current].expected++;
   } else {
     m.optional++;
@@ -435,7 +522,7 @@ static verdict_t stride_step(const record_t *r) {
   if (conf && (!e->ra_flag || !flag_steady)) stride_candidate(&v, r, e, flag_steady && !e->ra_flag);
   e->eligible = conf && !e->ra_flag;
   e->eligible_known = !conf || flag_steady;
-  e->d = m.d;
+  e->d = d_limit();
   return v;
 }
 
@@ -507,7 +594,7 @@ static void apply_obs(link_entry_t *e, const obs_t *o, int index) {
 
 // chase needs
 
-static void need_push(int kind, uint64_t va, int pf_id) {
+static void need_push(int kind, uint64_t va, int pf_id, int producer, uint64_t source) {
   if (m.need_count == m.need_size) {
     uint64_t size = m.need_size ? m.need_size * 2 : 1024;
     chase_need_t *grown = (chase_need_t *)malloc(size * sizeof(chase_need_t));
@@ -522,6 +609,11 @@ static void need_push(int kind, uint64_t va, int pf_id) {
   n->va = va;
   n->pf_id = pf_id;
   n->op = m.need_op;
+  n->producer = producer;
+  n->run = 0;
+  n->source = source;
+  n->stride = 0;
+  n->k_limit = 0;
 }
 
 // the checks every candidate passes whatever the timing: canonical, not the null page, mapped
@@ -540,11 +632,72 @@ static int need_address_ok(i128 va, int read, int funct3) {
 
 static int need_enabled(void) { return (m.ctrl & 1) && m.xlat_en; }
 
-static void need_hop(int index, const link_entry_t *e, int self, const record_t *r) {
-  const slot_t *s = &e->slot[self];
-  i128 next = (i128)alpha_of[best_alpha(s)] * (int64_t)r->value + s->beta[best_alpha(s)];
+static i128 slot_target(const slot_t *s, uint64_t value) {
+  return (i128)alpha_of[best_alpha(s)] * (int64_t)value + s->beta[best_alpha(s)];
+}
+
+// The hop read of the node the producer loads next, and the other predicting slots'
+// prefetches on that node's word, except in the line of the read after it and one per line.
+static void need_hop(int index, const link_entry_t *e, const int *pred, int self, const record_t *r) {
+  i128 next = slot_target(&e->slot[self], r->value);
+  uint64_t word;
+  uint64_t lines[4];
+  int line_count = 0;
   m.need_op++;
-  if (need_enabled() && need_address_ok(next, 1, r->funct3)) need_push(NEED_HOP_READ, (uint64_t)next, index);
+  if (!need_enabled() || !need_address_ok(next, 1, r->funct3)) return;
+  need_push(NEED_HOP_READ, (uint64_t)next, index, index, (uint64_t)next);
+  if (!env_load_value(m.asid, (uint64_t)next, r->funct3, &word)) return;
+  i128 after = slot_target(&e->slot[self], word);
+  if (fits64(after)) lines[line_count++] = (uint64_t)after >> 6;
+  for (int k = 0; k < 4; k++) {
+    if (!pred[k] || k == self) continue;
+    i128 target = slot_target(&e->slot[k], word);
+    if (!fits64(target)) continue;
+    if (e->steady[k] < STEADY_HOP_OPS || e->steady[self] < STEADY_HOP_OPS) {
+      lines[line_count++] = (uint64_t)target >> 6;
+      continue;
+    }
+    int dup = 0;
+    for (int i = 0; i < line_count; i++)
+      if (lines[i] == (uint64_t)target >> 6) dup = 1;
+    lines[line_count++] = (uint64_t)target >> 6;
+    if (dup || !need_address_ok(target, 0, 0)) continue;
+    need_push(NEED_HOP_CONSUMER, (uint64_t)target, 1 << 11 | index << 2 | k, index, (uint64_t)next);
+  }
+}
+
+// A run is the run-ahead ops of one producer at one stride with no other op of it between.
+// Its entries skip one instance for each step up of K, so the run may leave as many reads
+// unmet as the K limit at its start less one, plus every later rise of the limit.
+static uint64_t run_key(int index) { return (uint64_t)index | m.run[index].seq << 9; }
+
+static void run_step(int index, int runahead, int64_t stride) {
+  run_state_t *run = &m.run[index];
+  int k_limit = mpf_acc_k_limit((int64_t)m.cycle);
+  if (!runahead) {
+    run->active = 0;
+    return;
+  }
+  uint64_t *allowance;
+  if (!run->active || run->stride != stride) {
+    run->active = 1;
+    run->stride = stride;
+    run->seq++;
+    run->k_limit = k_limit;
+    allowance = map_insert(&m.run_allowance, run_key(index) + 1);
+    *allowance = (uint64_t)(k_limit - 1);
+    return;
+  }
+  if (k_limit > run->k_limit) {
+    allowance = map_insert(&m.run_allowance, run_key(index) + 1);
+    *allowance += (uint64_t)(k_limit - run->k_limit);
+  }
+  run->k_limit = k_limit;
+}
+
+int64_t mpf_model_run_allowance(int64_t run) {
+  uint64_t *allowance = map_find(&m.run_allowance, (uint64_t)run + 1);
+  return allowance ? (int64_t)*allowance : 0;
 }
 
 static void need_runahead(int index, const link_entry_t *e, const int *pred, const record_t *r, int64_t stride) {
@@ -552,13 +705,19 @@ static void need_runahead(int index, const link_entry_t *e, const int *pred, con
   uint64_t value;
   m.need_op++;
   if (!need_enabled() || !need_address_ok(ahead, 1, r->funct3)) return;
-  need_push(NEED_RUNAHEAD_READ, (uint64_t)ahead, 0);
+  need_push(NEED_RUNAHEAD_READ, (uint64_t)ahead, 0, index, (uint64_t)ahead);
+  chase_need_t *read = &m.need[(m.need_head + m.need_count - 1) % m.need_size];
+  read->stride = stride;
+  read->k_limit = mpf_acc_k_limit((int64_t)m.cycle);
+  read->run = run_key(index);
   if (!env_load_value(m.asid, (uint64_t)ahead, r->funct3, &value)) return;
   for (int j = 0; j < 4; j++) {
-    if (!pred[j]) continue;
-    const slot_t *s = &e->slot[j];
-    i128 target = (i128)alpha_of[best_alpha(s)] * (int64_t)value + s->beta[best_alpha(s)];
-    if (need_address_ok(target, 0, 0)) need_push(NEED_RUNAHEAD_CONSUMER, (uint64_t)target, 1 << 11 | index << 2 | j);
+    if (!pred[j] || e->steady[j] < STEADY_RUNAHEAD_OPS) continue;
+    i128 target = slot_target(&e->slot[j], value);
+    if (need_address_ok(target, 0, 0)) {
+      need_push(NEED_RUNAHEAD_CONSUMER, (uint64_t)target, 1 << 11 | index << 2 | j, index, (uint64_t)ahead);
+      m.need[(m.need_head + m.need_count - 1) % m.need_size].run = run_key(index);
+    }
   }
 }
 
@@ -568,14 +727,32 @@ int mpf_model_chase_take(int64_t *va, int *kind, int *pf_id) {
   *va = (int64_t)n->va;
   *kind = n->kind;
   *pf_id = n->pf_id;
-  m.need_taken_op = n->op;
+  m.need_taken = *n;
   m.need_head = (m.need_head + 1) % m.need_size;
   m.need_count--;
   return 1;
 }
 
 // the link op that made the need last taken, so that the needs of one chase entry go together
-int64_t mpf_model_chase_op(void) { return (int64_t)m.need_taken_op; }
+int64_t mpf_model_chase_op(void) { return (int64_t)m.need_taken.op; }
+
+// fields of the need last taken: producer index, run, source address, stride, K limit
+int64_t mpf_model_chase_info(int which) {
+  switch (which) {
+    case 0:
+      return m.need_taken.producer;
+    case 1:
+      return (int64_t)m.need_taken.run;
+    case 2:
+      return (int64_t)m.need_taken.source;
+    case 3:
+      return m.need_taken.stride;
+    case 4:
+      return m.need_taken.k_limit;
+    default:
+      return -1;
+  }
+}
 
 static void allow_hop_chain(int index, const link_entry_t *e, const int *pred, int self, uint64_t start, int funct3) {
   const slot_t *s = &e->slot[self];
@@ -650,6 +827,7 @@ static void link_op(const record_t *r, const verdict_t *v) {
   op_begin();
 
   if (!e->valid || e->tag != tag) {
+    m.run[index].active = 0;
     if (!pending) return;
     if (e->valid && e->hyst) {
       e->hyst = 0;
@@ -726,6 +904,18 @@ static void link_op(const record_t *r, const verdict_t *v) {
     if (ok && s->consumer == r->hash && self < 0) self = k;
   }
 
+  for (int k = 0; k < 4; k++) {
+    const slot_t *s = &e->slot[k];
+    int alpha = best_alpha(s);
+    if (pred[k] && e->steady[k] && e->steady_alpha[k] == alpha && e->steady_beta[k] == s->beta[alpha]) {
+      e->steady[k]++;
+    } else {
+      e->steady[k] = pred[k];
+      e->steady_alpha[k] = alpha;
+      e->steady_beta[k] = s->beta[alpha];
+    }
+  }
+
   int runahead_en = (m.ctrl >> 3) & 1;
   int hop_en = (m.ctrl >> 4) & 1;
   int l1_en = (m.ctrl >> 5) & 1;
@@ -736,15 +926,16 @@ static void link_op(const record_t *r, const verdict_t *v) {
     m.pc_stat[m.pc_current].runahead++;
     allow_runahead(index, e, pred, r, v->stride);
     m.optional += 5;
-    if (m.k_max == 1) need_runahead(index, e, pred, r, v->stride);
   }
+  run_step(index, runahead, v->stride);
+  if (runahead) need_runahead(index, e, pred, r, v->stride);
   if (hop) {
     m.hop_seen[index] = m.epoch + 1;
     const slot_t *s = &e->slot[self];
     i128 start = (i128)alpha_of[best_alpha(s)] * (int64_t)r->value + s->beta[best_alpha(s)];
     if (fits64(start)) allow_hop_chain(index, e, pred, self, (uint64_t)start, r->funct3);
     m.optional += 4 * 16;
-    if (!v->conf) need_hop(index, e, self, r);
+    if (!v->conf) need_hop(index, e, pred, self, r);
   }
   if (v->conf) stride_notice(r, v, runahead);
 
@@ -783,7 +974,9 @@ static void link_op(const record_t *r, const verdict_t *v) {
     int type = l1_en ? REQ_PF_L1 : REQ_PF_L2;
     int pf_id = 1 << 11 | index << 2 | k;
     int hop_line = m.hop_seen[index] == m.epoch + 1 && self >= 0 && line == self_line;
-    if (runahead || hop_line || !fits64(target)) {
+    int back = mpf_acc_disabled(pf_id, (int64_t)m.cycle) &&
+               mpf_acc_enabled_at(pf_id, (int64_t)m.cycle) <= (int64_t)m.cycle + DISABLE_CHECK_CYCLES;
+    if (runahead || hop_line || back || !fits64(target)) {
       if (fits64(target)) allow_cand(type, (uint64_t)target, pf_id);
       else expect_checked(SRC_DIRECT, type, target, pf_id);
       if (fits64(target)) m.optional++;
@@ -808,6 +1001,8 @@ void mpf_model_reset(void) {
   map_clear(&m.allowed);
   map_clear(&m.pc_map);
   map_clear(&m.requested);
+  map_clear(&m.run_allowance);
+  map_clear(&m.stride_lines);
   free(m.bucket);
   free(m.pc_stat);
   free(m.need);
@@ -819,6 +1014,7 @@ void mpf_model_reset(void) {
   m.strict_stride = 1;
   m.k_max = 16;
   m.debug = getenv("MPF_MODEL_DEBUG") != NULL;
+  mpf_acc_reset();
   unl_reset();
 }
 
@@ -840,6 +1036,7 @@ int mpf_model_epoch(void) { return m.epoch; }
 
 void mpf_model_group(int64_t cycle, int ctx_switch) {
   m.cycle = (uint64_t)cycle;
+  mpf_acc_settle(cycle);
   // A translation level change may meet candidates still in flight. The change is seen with
   // the first group after it, so a test leaves its idle cycles before the change.
   if (m.xlat_changed && m.fate_seen && m.cycle <= m.last_expect_cycle + XLAT_SETTLE_CYCLES) m.xlat_unsure = 1;
@@ -1021,14 +1218,13 @@ int64_t mpf_model_stat(int which) {
   }
 }
 
-// An expected stride candidate that never issued, on a line that some request did fetch, was
-// a duplicate of that request and met the filter.
+// An expected stride candidate that never issued and met another request of its line at the
+// filter was a duplicate of that request.
 int mpf_model_pc_count(void) {
   for (int i = 0; i < m.pc_count; i++) m.pc_stat[i].duplicate = 0;
   for (uint64_t i = 0; i < m.bucket_count; i++) {
     const bucket_t *b = &m.bucket[i];
-    if (b->src == SRC_STRIDE && b->left && map_find(&m.requested, line_key(b->epoch, b->line)))
-      m.pc_stat[b->pc_index].duplicate += b->left;
+    if (b->src == SRC_STRIDE && b->left && b->duplicate) m.pc_stat[b->pc_index].duplicate += b->left;
   }
   return m.pc_count;
 }
@@ -1041,7 +1237,7 @@ enum {
   PC_STAT_MATCHED,
   PC_STAT_ALLOWED_MATCHED,
   PC_STAT_RUNAHEAD,
-  PC_STAT_VREAD_MATCHED,
+  PC_STAT_OWN_LINK_MATCHED,
   PC_STAT_DUPLICATE,
   PC_STAT_AHEAD,
 };
@@ -1064,8 +1260,8 @@ int64_t mpf_model_pc_stat(int index, int which) {
       return (int64_t)p->allowed_matched;
     case PC_STAT_RUNAHEAD:
       return (int64_t)p->runahead;
-    case PC_STAT_VREAD_MATCHED:
-      return (int64_t)p->vread_matched;
+    case PC_STAT_OWN_LINK_MATCHED:
+      return (int64_t)p->own_link_matched;
     case PC_STAT_DUPLICATE:
       return (int64_t)p->duplicate;
     case PC_STAT_AHEAD:

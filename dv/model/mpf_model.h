@@ -106,6 +106,25 @@ int64_t mpf_model_pc_stat(int index, int which);
 void mpf_model_op_window(void);
 int mpf_model_chase_take(int64_t *va, int *kind, int *pf_id);
 int64_t mpf_model_chase_op(void);
+int64_t mpf_model_chase_info(int which);
+int64_t mpf_model_run_allowance(int64_t run);
+
+// accuracy monitor, driven by the requests and feedback seen at the ports
+void mpf_acc_reset(void);
+void mpf_acc_issue(int64_t cycle, int type, int pf_id);
+void mpf_acc_feedback(int64_t cycle, int pf_id);
+void mpf_acc_write(int64_t cycle, int address, int data);
+void mpf_acc_settle(int64_t cycle);
+int mpf_acc_k_limit(int64_t cycle);
+int mpf_acc_d_limit(int64_t cycle);
+int64_t mpf_acc_limit_change(int64_t cycle);
+int mpf_acc_disabled(int pf_id, int64_t cycle);
+int64_t mpf_acc_enabled_at(int pf_id, int64_t cycle);
+int mpf_acc_disabled_within(int pf_id, int64_t from, int64_t to);
+int mpf_acc_index_disabled_within(int index, int64_t from, int64_t to);
+int64_t mpf_acc_stat(int which);
+void model_acc_limits_changed(int64_t from);
+void model_acc_link_disabled(int tag, int64_t from);
 
 #ifdef __cplusplus
 }

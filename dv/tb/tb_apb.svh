@@ -23,6 +23,7 @@ task automatic apb_access(bit write, bit [11:0] addr, bit [31:0] wdata, output b
   if (!s_apb_pready) fail($sformatf("apb: no pready at 0x%03x", addr));
   rdata = s_apb_prdata;
   err   = s_apb_pslverr;
+  if (write && s_apb_pready && !s_apb_pslverr) mpf_acc_write(cycle, int'(addr), int'(wdata));
   apb_transfers++;
   note_progress();
   tick();

@@ -41,11 +41,17 @@ function automatic void drive_feedback(bit in_reset);
   if (fb_l1_q.size() > 0) begin
     s_fb_l1_valid = 1'b1;
     s_fb_l1_pf_id = fb_l1_q.pop_front();
-    if (!in_reset) fb_l1_sent++;
+    if (!in_reset) begin
+      fb_l1_sent++;
+      mpf_acc_feedback(cycle, int'(s_fb_l1_pf_id));
+    end
   end
   if (fb_l2_q.size() > 0) begin
     s_fb_l2_valid = 1'b1;
     s_fb_l2_pf_id = fb_l2_q.pop_front();
-    if (!in_reset) fb_l2_sent++;
+    if (!in_reset) begin
+      fb_l2_sent++;
+      mpf_acc_feedback(cycle, int'(s_fb_l2_pf_id));
+    end
   end
 endfunction

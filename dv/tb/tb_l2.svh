@@ -67,8 +67,9 @@ function automatic void monitor_l2(bit live);
   if (live && m_l2_req_valid && m_l2_req_ready) begin
     note_progress();
     sb_l2_request(m_l2_req_type, m_l2_req_line, m_l2_req_tag, m_l2_req_pf_id);
+    mpf_acc_issue(cycle, int'(m_l2_req_type), int'(m_l2_req_pf_id));
     timing_block_request(m_l2_req_type, m_l2_req_line);
-    need_request(m_l2_req_type, m_l2_req_line);
+    need_request(m_l2_req_type, m_l2_req_line, m_l2_req_pf_id);
     if (m_l2_req_type == `MPF_REQ_VREAD) begin
       l2_read_t rd;
       rd.tag = m_l2_req_tag;
@@ -94,6 +95,8 @@ function automatic void monitor_l2(bit live);
     if (l2_current.before_reset) l2_prereset_sent++;
     if (!l2_current.bogus && !l2_current.error && !l2_current.before_reset)
       need_returned(longint'(l2_current.line));
+    if (!l2_current.bogus && l2_current.error && !l2_current.before_reset)
+      need_error_answer(longint'(l2_current.line));
     if (!l2_current.bogus && (l2_current.before_reset ||
           (l2_current.issued <= switch_cycle + 2 && cycle > switch_cycle)))
       l2_late_sent++;

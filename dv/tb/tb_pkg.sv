@@ -72,6 +72,31 @@ package tb_pkg;
   import "DPI-C" function void mpf_model_dump_missing(input int limit);
   import "DPI-C" function void mpf_model_op_window();
 
+  // accuracy monitor of the model, fed with the transfers, feedback and register writes
+  import "DPI-C" function void mpf_acc_issue(
+    input longint cycle,
+    input int req_type,
+    input int pf_id
+  );
+  import "DPI-C" function void mpf_acc_feedback(
+    input longint cycle,
+    input int pf_id
+  );
+  import "DPI-C" function void mpf_acc_write(
+    input longint cycle,
+    input int address,
+    input int data
+  );
+  import "DPI-C" function int mpf_acc_k_limit(input longint cycle);
+  import "DPI-C" function int mpf_acc_disabled_within(
+    input int pf_id,
+    input longint from,
+    input longint to
+  );
+  import "DPI-C" function longint mpf_acc_stat(input int which);
+  import "DPI-C" function longint mpf_model_chase_info(input int which);
+  import "DPI-C" function longint mpf_model_run_allowance(input longint run);
+
   localparam int PageR = 1;
   localparam int PageX = 2;
   localparam int PageU = 4;

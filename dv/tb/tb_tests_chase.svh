@@ -16,6 +16,31 @@ function automatic void timing_measure(string name);
       user_loads_driven == 0 ? 0.0 : 1000.0 * real'(requests) / real'(user_loads_driven));
 endfunction
 
+import "DPI-C" function real mpf_timing_floor(
+  input string trace,
+  input int which
+);
+
+// Regression floors of the timing replay (dv/model/mpf_floors.c). A negative useful floor is
+// not checked, because the trace has no prefetch to be useful.
+function automatic void timing_check_floors(string name);
+  real covered = percent(tm_covered, tm_misses);
+  real useful = percent(fb_l1_sent + fb_l2_sent, issued[`MPF_REQ_PF_L2] + issued[`MPF_REQ_PF_L1]);
+  real covered_floor = mpf_timing_floor(name, 0);
+  real useful_floor = mpf_timing_floor(name, 1);
+  if (covered_floor < 0.0) begin
+    fail($sformatf("no timing floor for trace %s", name));
+    return;
+  end
+  $display(
+      "RESULT %s: covered misses %0.1f%% (floor %0.1f%%), useful prefetches %0.1f%% (floor %0.1f%%)",
+      test_name, covered, covered_floor, useful, useful_floor);
+  if (covered < covered_floor)
+    fail($sformatf("covered misses %0.1f%% under the floor of %0.1f%%", covered, covered_floor));
+  if (useful_floor >= 0.0 && useful < useful_floor)
+    fail($sformatf("useful prefetches %0.1f%% under the floor of %0.1f%%", useful, useful_floor));
+endfunction
+
 task automatic test_timing(string name);
   string path;
   int lines;
@@ -33,6 +58,7 @@ task automatic test_timing(string name);
   watchdog_limit = 20000;
   check_end(1'b0);
   timing_measure(name);
+  timing_check_floors(name);
   trace_chase_finish(name);
 endtask
 

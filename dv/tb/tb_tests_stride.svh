@@ -13,7 +13,7 @@ localparam int PcStatExpected = 3;
 localparam int PcStatMatched = 4;
 localparam int PcStatAllowedMatched = 5;
 localparam int PcStatRunahead = 6;
-localparam int PcStatVreadMatched = 7;
+localparam int PcStatOwnLinkMatched = 7;
 localparam int PcStatDuplicate = 8;
 localparam int PcStatAhead = 9;
 
@@ -45,11 +45,11 @@ function automatic int stride_kernel_pcs(string kernel);
   return 0;
 endfunction
 
-// Every strided load PC must show prefetches of its own lines. A stride candidate of one PC
-// whose line another request fetched is a duplicate that met the filter, so it is explained,
-// and what is left unexplained for any one PC cannot exceed the drops of other reasons. A
-// producer that the model runs ahead on at least half of its confident records has its stride
-// candidates held back, so value reads or prefetches of its lines ahead of it count instead.
+// Every strided load PC must have prefetches with its own pf_id. A stride candidate of one PC
+// that met another request of its line at the filter is a duplicate, so it is explained, and
+// what is left unexplained for any one PC cannot exceed the drops of other reasons. A producer
+// that the model runs ahead on at least half of its confident records has its stride
+// candidates held back, so link prefetches with its own link index count instead.
 task automatic check_stride_pcs(string kernel, int minimum);
   int strided = 0;
   int covered = 0;
@@ -63,7 +63,7 @@ task automatic check_stride_pcs(string kernel, int minimum);
     longint matched = mpf_model_pc_stat(i, PcStatMatched);
     longint allowed = mpf_model_pc_stat(i, PcStatAllowedMatched);
     longint runahead = mpf_model_pc_stat(i, PcStatRunahead);
-    longint reads = mpf_model_pc_stat(i, PcStatVreadMatched);
+    longint own_link = mpf_model_pc_stat(i, PcStatOwnLinkMatched);
     longint duplicate = mpf_model_pc_stat(i, PcStatDuplicate);
     longint ahead = mpf_model_pc_stat(i, PcStatAhead);
     longint unexplained = expected - matched - duplicate;
@@ -73,12 +73,12 @@ task automatic check_stride_pcs(string kernel, int minimum);
     if (records < StridedMinRecords || 2 * confident < records) continue;
     strided++;
     if (producer) run_ahead++;
-    if (producer) ok = matched + allowed + reads + ahead > 0;
+    if (producer) ok = matched + allowed + own_link > 0;
     else ok = matched + duplicate > 0 && unexplained <= other_drops;
     if (ok) covered++;
     $display(
-        "RESULT %s: pc 0x%0h records %0d confident %0d, stride expected %0d issued %0d duplicate %0d (%0d more allowed), run-ahead %0d reads %0d, lines requested ahead %0d%s",
-        test_name, pc, records, confident, expected, matched, duplicate, allowed, runahead, reads,
+        "RESULT %s: pc 0x%0h records %0d confident %0d, stride expected %0d issued %0d duplicate %0d (%0d more allowed), run-ahead %0d own link prefetches %0d, lines requested ahead %0d%s",
+        test_name, pc, records, confident, expected, matched, duplicate, allowed, runahead, own_link,
         ahead, ok ? "" : ", not covered");
     if (!ok)
       fail($sformatf(
@@ -89,7 +89,7 @@ task automatic check_stride_pcs(string kernel, int minimum);
            duplicate,
            unexplained,
            other_drops,
-           producer ? ", run ahead with no read or prefetch of its lines" : ""
+           producer ? ", run ahead with no prefetch of its own" : ""
            ));
   end
   $display("MEASURE kernel %s: %0d strided load PCs (%0d run ahead), %0d with prefetches", kernel,
