@@ -179,19 +179,24 @@ Verification
        that the model allows in ``drop_queue_stride``, and
        ``CHASE_LIFETIME`` against a hand count of 1.
    * - Per-PC stride check of the kernels
-     - An expected stride candidate that never issued counts as a duplicate
-       when any request of the test fetched its line, whenever that was, and
-       a run-ahead producer passes when any request fetched one of its lines
-       before it retired, which may be a request of a neighbouring PC. The
-       check therefore shows that every strided PC's lines were prefetched,
-       not that each PC's own candidates were issued, and the exact count is
-       checked only in ``stride_table``.
-   * - D limit in the model
-     - The model does not follow the accuracy monitor's D limit. It allows
-       the stride candidates of 512 cycles around a stride request issued at
-       another distance, so a change that shows no such request, or a
-       window too short, can still fail a test, and while the window lasts
-       lost stride candidates are not checked.
+     - Each strided PC's expected stride candidates are matched to requests
+       with its own ``pf_id``. One that did not issue counts as a duplicate
+       when another request of its line was among the last 64 requests as it
+       was formed, or was accepted within 64 cycles after it. A candidate
+       that waits longer in the stride queue while a request of higher
+       priority takes its line is left unexplained, and the PC then fails
+       when such candidates outnumber the drops of reasons other than the
+       filter. A run-ahead producer passes on link prefetches with its own
+       link index. Value reads carry no ``pf_id``, so they are not tied to a
+       PC. The exact count is checked only in ``stride_table``.
+   * - Accuracy monitor in the model
+     - The model follows the accuracy monitor from the transfers, feedback
+       and register writes at the ports, with the cycles of
+       ``interface.rst``. The specification does not say in which cycle a
+       stride record samples the D limit or a candidate meets the link
+       check, so the model takes 16 cycles after the record and 64 cycles
+       after the op. Candidates whose limit or link state changes within
+       that time are allowed only, and their loss is not checked.
    * - Gate-level runs at the reduced sizes only
      - The netlist checks use the ``MPF_SMALL`` netlist (``verification.rst``,
        Gate-level checks). No full-size netlist and no routed netlist has been
@@ -217,18 +222,23 @@ Verification
        ``chase.rst``. This was found by reading the documents, and no run has
        shown it.
    * - Completeness with chasing on
-     - Hop reads, and run-ahead reads and their consumer prefetches with the
-       K limit at 1, are checked as needs against counted endings
-       (``verification.rst``). Hop consumer prefetches, run-ahead with K
-       above 1 and direct candidates of run-ahead ops are still only
-       allowed. The needs of one run-ahead op are grouped, but the check of
-       the endings is an aggregate over the test, so one counted ending can
-       still excuse a need of another chase. The counters do not say which
-       chase an ending belongs to, and no per-chase check has been built.
-       The excuses also take in drops that other sources reach, such as
-       ``DROP_DISABLED`` of stride candidates (91 in
-       ``test-top-drop_chase_evt``, where the check passes with 784 endings
-       called for and 900 counted).
+     - Hop reads and hop consumer prefetches, and run-ahead reads and their
+       consumer prefetches at any K, are checked as needs
+       (``verification.rst``, Chase needs), and K must step up after a late
+       read. Direct candidates of run-ahead ops are still only allowed,
+       because whether a run-ahead word has returned before the op depends
+       on timing. An unmet need is first tested against the endings of its
+       own chase that the ports show (filter, error answer, disabled link,
+       a chase behind its producer, instances a run skips when K steps up).
+       The rest is an aggregate over the test against the counters that no
+       port ties to a chase, ``DROP_FILTER`` and ``DROP_L2_ERR`` included,
+       so one of those endings can still excuse a need of another chase. A
+       run may leave as many ops unmet as its K limit less one plus every
+       rise of the limit, whether or not K stepped. Consumer needs are made
+       only for slots that predicted the same way for the last 64 ops (hop)
+       or 16 ops (run-ahead), because a chase entry may keep the slots of
+       its allocation. The K step check is made only on runs at a K limit of
+       8 or more with at least 8 line-crossing ops after a late one.
    * - Observation buffer timing in the model
      - The model runs every link op in its own retire group, before the
        group's observations are written. An op that waits in a bank queue

@@ -151,6 +151,108 @@ Each timing test prints one ``MEASURE timing`` line with these figures:
    * - Cycles
      - From the first to the last retire.
 
+Replay floors
+~~~~~~~~~~~~~
+
+Each timing test fails when its covered-miss share or its useful share falls
+under the trace's floor. The floors are regression floors of this project,
+not targets of the specification, which sets none for these figures. Each is
+the figure of this release less the smaller of 5 percentage points and a
+fifth of the figure, so a small figure keeps a floor above 0. The figures
+are those of ``01e29e9`` in the README, which ``make test-timing-<trace>``
+gave again on the main branch of this session for every trace that the
+deliberate test bugs below leave unchanged. A trace without prefetches has
+no useful floor. The floors are in ``dv/model/mpf_floors.c``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 20 20 18
+
+   * - Trace
+     - Covered misses
+     - Covered floor
+     - Useful prefetches
+     - Useful floor
+   * - spmv
+     - 74.1%
+     - 69.1%
+     - 92.9%
+     - 87.9%
+   * - spmv8
+     - 85.0%
+     - 80.0%
+     - 98.6%
+     - 93.6%
+   * - colscan
+     - 77.0%
+     - 72.0%
+     - 81.2%
+     - 76.2%
+   * - spmv8_rows
+     - 88.3%
+     - 83.3%
+     - 99.4%
+     - 94.4%
+   * - list
+     - 72.6%
+     - 67.6%
+     - 100.0%
+     - 95.0%
+   * - tree
+     - 8.7%
+     - 6.9%
+     - 100.0%
+     - 95.0%
+   * - hash
+     - 53.6%
+     - 48.6%
+     - 91.5%
+     - 86.5%
+   * - isort
+     - 4.7%
+     - 3.7%
+     - 89.6%
+     - 84.6%
+   * - stride
+     - 36.6%
+     - 31.6%
+     - 67.8%
+     - 62.8%
+   * - cyclic_lists
+     - 67.8%
+     - 62.8%
+     - none
+     - none
+   * - null_lists
+     - 40.9%
+     - 35.9%
+     - 81.1%
+     - 76.1%
+   * - rand_values
+     - 11.3%
+     - 9.0%
+     - 84.2%
+     - 79.2%
+   * - index_wrap
+     - 41.6%
+     - 36.6%
+     - 98.0%
+     - 93.0%
+   * - noncanonical
+     - 3.1%
+     - 2.4%
+     - none
+     - none
+   * - supervisor
+     - 62.7%
+     - 57.7%
+     - none
+     - none
+
+The stride candidate rule for strides under a line changes the stride,
+spmv, spmv8 and colscan figures, and their floors are to be raised from the
+figures measured with it.
+
 Environment models
 ------------------
 
@@ -230,26 +332,44 @@ set. The split is:
        when a run-ahead word returns) or lies in the self-link line while a
        hop chase may be active. Those are allowed.
    * - Stride
-     - Expected when the entry's run-ahead flag has not changed and no
-       context switch has come in the last 8 cycles, and the eligibility of
-       the entry's previous record is known the same way. Otherwise allowed,
-       for every ``D`` from 1 to 16. A stride request that matches only a
-       target at a distance other than ``LIMITS.D`` shows that the accuracy
-       monitor has moved the D limit, and the stride candidates of the 512
-       cycles before it and after it are then allowed only.
+     - Expected at the model's D limit when the entry's run-ahead flag has
+       not changed and no context switch has come in the last 8 cycles, the
+       eligibility of the entry's previous record is known the same way, and
+       the D limit has not changed within 16 cycles of the record. Otherwise
+       allowed, for every ``D`` from 1 to 16.
    * - Run-ahead
      - Allowed: value reads at ``a + K * stride`` for ``K`` from 1 to 16, and
        each predicting slot's ``alpha * v + beta`` on the word read there.
-       With the K limit at 1 the read at ``a + stride`` and its slots'
-       prefetches are also needs (see `Chase needs`_).
+       The read at ``a + stride`` and its slots' prefetches are also needs,
+       at any K (see `Chase needs`_).
    * - Hop chase
      - Allowed: the chain of value reads from the self-link candidate, up to
        64 nodes or the first repeated address, and the other slots' candidates on
-       each word. The read of the self-link candidate is also a need.
+       each word. The read of the self-link candidate and the other slots'
+       prefetches on its word are also needs.
 
 Requests match on type, virtual line and ``pf_id``, and a value read matches
 on its line only. A stride ``pf_id`` is compared with its way, which checks
 the replacement order of the stride table at the ports.
+
+A direct candidate of a link that the model's accuracy monitor has disabled
+is expected with the outcome ``DROP_DISABLED``. The link check is taken to
+come within 64 cycles of the op, so a direct candidate whose link is
+disabled or enabled again within that time is allowed only.
+
+Accuracy monitor in the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model keeps the accuracy monitor of ``interface.rst`` and ``acc.rst``:
+the 64-entry link table with its windows of 16 issues, settle time,
+verdicts against ``THRESH.LINK_THRESH``, ``REENABLE`` and replacement, and
+the global epochs of 512 prefetch issues with the K and D limits. It is fed
+with what the testbench sees and drives, in cycle order: every prefetch that
+transfers on ``m_l2_req``, every feedback event on ``s_fb_l1`` and
+``s_fb_l2`` outside reset, and every register write. A change takes effect at
+the cycle that ``interface.rst`` states for it. The D limit of a stride
+record is the model's limit in the record's cycle, and the K limit of a
+run-ahead op is used by the chase needs below.
 
 The stride table follows ``interface.rst`` record by record in retire order.
 Every record looks up its own PC in the whole table, so every record has a
@@ -301,14 +421,19 @@ with a read in flight or dropped as a duplicate.
        whose self-link slot predicts, with ``CTRL.HOP_EN`` set
      - A value read of the line of the self-link candidate, which is the node
        the producer loads next
+   * - Hop consumer
+     - Each other predicting slot of such an op, on the word of that node,
+       except in the line of the read after it and one per line
+     - A prefetch of the line of ``alpha * v + beta`` with the slot's
+       ``pf_id``
    * - Run-ahead read
-     - Every run-ahead op while ``LIMITS.K_MAX`` is 1, when the model's
-       stride verdict does not depend on training-cache timing
+     - Every run-ahead op, at any K
      - A value read of the line of ``a + stride``
    * - Run-ahead consumer
      - Each predicting slot of such an op, on the word at ``a + stride``
        with the load's funct3
-     - A prefetch to the L2 of the line of ``alpha * v + beta``
+     - A prefetch of the line of ``alpha * v + beta`` with the slot's
+       ``pf_id``
 
 No need is made while ``CTRL.EN`` is 0 or translation is disabled, or for an
 address that fails a check independent of timing (non-canonical, null page,
@@ -318,11 +443,35 @@ cacheable), so those drops are never taken as excuses.
 A need is met when one of these holds:
 
 * At the op's retire cycle its physical line is in the filter window (the
-  last 64 requests, as the scoreboard counts them) or among the last four
-  lines the L2 returned (the value buffer), or a request of its kind for
-  the line was accepted within the previous 4,096 cycles.
+  last 64 requests, as the scoreboard counts them), a read's line is among
+  the last four lines the L2 returned (the value buffer), or a request of
+  its kind for the line was accepted within the previous 4,096 cycles.
 * A request of its kind for the line is accepted within 512 cycles after
   the op for a read, or 768 cycles for a consumer prefetch.
+
+A consumer prefetch is of its kind when it is a prefetch to the L2 with the
+slot's ``pf_id``. The direct candidate of the same slot carries the same
+``pf_id`` but goes to the L1 (``CTRL.L1_EN`` set), so it excuses the need
+only through the filter rule below. A run-ahead read made by an earlier op at a K above 1 meets the
+need through the lookback, as the read of ``a + stride`` for a K of 1 meets
+it after the op.
+
+A need that is not met is then tested against the endings of its own chase
+that the ports show:
+
+* Filtered: for a read, another request of its line was accepted between
+  the op and the end of its window. For a consumer prefetch, another request
+  of its line was accepted no later than 16 cycles after the L2 returned the
+  line of its word and was one of the 64 requests before that answer, or its
+  word's read met the filter at the op's retire cycle (line in the filter
+  window and not in the value buffer), so that no word came.
+* Errored: the L2 answered the line of the need, or of its word, with an
+  error.
+* Disabled: the model's accuracy monitor had the consumer's link disabled
+  at some cycle from 4,096 cycles before the op to the end of its window.
+* Behind, for hop needs (below).
+
+Needs tested this way are reported by outcome and not counted as unmet.
 
 A *walk read* of a producer is a value read of the line of a hop need that
 the producer made within the 512 cycles before the read was accepted. A
@@ -337,20 +486,47 @@ compared and its grant does nothing. A need that is behind is reported and
 not counted as unmet.
 
 At the end of the test the unmet needs are turned into the counted endings
-they call for. An unmet hop read calls for one. The needs of one run-ahead
-op are taken together, because an allocation lost to a full tracker
-(``DROP_CHASE_FULL``) or a value read that is lost takes the read and every
-consumer prefetch of the entry with it. While none of the op's consumer
-prefetches has issued, its unmet needs call for one ending. Once one has
-issued, the entry had its word, and each other unmet need of the op calls
-for its own ending. The endings called for must not exceed the sum of
-``CHASE_OFFWALK`` and the drops that depend on timing or state:
+they call for. The needs of one op are taken together, because an allocation
+lost to a full tracker (``DROP_CHASE_FULL``) or a value read that is lost
+takes the read and every consumer prefetch of the entry with it. While none
+of the op's consumer prefetches has issued, its unmet needs call for one
+ending. Once one has issued, the entry had its word, and each other unmet
+need of the op calls for its own ending.
+
+The run-ahead ops of one producer at one stride, with no other op of the
+producer between them, form a run, and the needs are grouped per run as
+well. An entry reads ``a + K * stride``, so the first op of a run leaves the
+instances up to ``K - 1`` ahead of it unread, and every step up of K skips
+one instance. A run may therefore leave as many ops with nothing met as the
+model's K limit at its first op less one, plus every later rise of the K
+limit during the run. Only the ops of a run beyond that call for endings.
+
+The endings called for must not exceed the sum of ``CHASE_OFFWALK`` and the
+drops that depend on timing or state and that no port ties to one chase:
 ``DROP_CHASE_FULL``, ``DROP_QUEUE_VREAD``, ``DROP_QUEUE_CHASE``,
-``DROP_STALE``, ``DROP_DISABLED``, ``DROP_MISSQ``, ``DROP_FILTER``,
-``DROP_L2_ERR``, ``DROP_TIMEOUT``, ``DROP_TLB_STALE``, ``DROP_WITHDRAW``,
-``DROP_ORT_FULL``, ``DROP_CHASE_EVT`` and ``DROP_VBUF_FULL``. Needs still
-open at a context switch, a TLB flush or a reset are set aside and reported,
-because the event ends the chases they belong to.
+``DROP_STALE``, ``DROP_MISSQ``, ``DROP_FILTER``, ``DROP_L2_ERR``,
+``DROP_TIMEOUT``, ``DROP_TLB_STALE``, ``DROP_WITHDRAW``, ``DROP_ORT_FULL``,
+``DROP_CHASE_EVT`` and ``DROP_VBUF_FULL``. These counters do not say which
+chase they belong to, so this part of the check is an aggregate over the
+test. ``DROP_FILTER`` and ``DROP_L2_ERR`` stay in it although the needs of
+their own line are tied above, because a filter drop or an error answer on
+one node also ends a hop chase before the reads of the nodes after it, which
+are needs of later ops. ``DROP_DISABLED`` is not in it, because the model
+knows which links are disabled. Needs still open at a context switch, a TLB
+flush or a reset are set aside and reported, because the event ends the
+chases they belong to.
+
+K must step up when a producer instance retires while its own run-ahead
+read is still waiting. An op of a run is *late* when a value read of its
+own line was accepted from 64 cycles before to 8 cycles after its retire
+cycle and not answered by 8 cycles after it. An op whose line differs from
+the previous op's is *read ahead* when the value read of its line was
+accepted no later than two cycles after the previous op retired, which only
+an entry of a K of 2 or more can do, since at a K of 1 the previous op makes
+that read. From 64 cycles after a run's first late op, a run of at least
+8 such line-crossing ops, all at a K limit of 8 or more and none read
+ahead, stayed at a K of 1, and each of its late ops must then have lost its
+chase event: their number must not exceed ``DROP_CHASE_EVT``.
 
 The bounds follow from the chase rules:
 
@@ -704,16 +880,20 @@ Tests
      - SpMV unrolled by 8 (26 and 27 load PCs in the loop) and a
        twelve-column scan (19 load PCs), with the ``kernel_*`` checks above.
        In addition, every *strided* load PC (at least 64 records, at least
-       half of them stride-confident in the model) must have prefetches of
-       its own lines. Its expected stride candidates are split into those
-       issued with its own ``pf_id``, duplicates (never issued, on a line
-       that another request fetched, so the filter dropped them) and the
-       rest, which must not exceed the candidate drops of reasons other than
-       the filter. Issued plus duplicates must not be 0. A producer that the
-       model runs ahead on at least half of its confident records has its
-       stride candidates held back by the run-ahead flag, so a value read or
-       prefetch matched to it, or a line of its own requested before it
-       retired, counts instead. The number of strided PCs
+       half of them stride-confident in the model) must have prefetches with
+       its own ``pf_id`` (stride set and way). Its expected stride candidates
+       are split into those issued with its own ``pf_id``, duplicates (never
+       issued, and another request of the line was among the last 64
+       requests when the candidate was formed or was accepted within 16
+       cycles after it, so the filter dropped it) and the rest, which must
+       not exceed the candidate drops of reasons other than the filter.
+       Issued plus duplicates must not be 0. A producer that the model runs
+       ahead on at
+       least half of its confident records has its stride candidates held
+       back by the run-ahead flag, so a stride prefetch allowed for its own
+       ``pf_id``, or a link prefetch whose ``pf_id`` carries its own link
+       index, counts instead. A value read carries no ``pf_id`` and cannot
+       be tied to one PC. The number of strided PCs
        must reach the count in the kernel's source (20 for ``spmv8`` and 21
        for ``spmv8_rows``, counting the two loads of the result check, and 12
        for ``colscan``). One ``RESULT`` line per strided PC and a ``MEASURE``
@@ -740,8 +920,10 @@ Tests
    * - ``timing_*``
      - Every kernel and synthetic trace in the memory-timing replay, under
        the scoreboard and the chase needs, with its ``MEASURE timing`` line.
-       On ``cyclic_lists`` at least half of the node lines of each of the
-       two long lists are value-read while it is walked.
+       Covered misses and useful prefetches must reach the trace's floor
+       (`Replay floors`_). On ``cyclic_lists`` at least half of the node
+       lines of each of the two long lists are value-read while it is
+       walked.
 
 In the run-ahead tests with one line per instance (``drop_ort_wait``,
 ``drop_vbuf_full``, ``drop_cand_queue``) no entry follows another's read, so

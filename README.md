@@ -136,7 +136,10 @@ cycles) or memory (200 cycles), where a line the block prefetched or
 value-read is an L2 hit. It gives the share of demand L1 misses whose line
 was requested by the block first, the share of prefetches later hit by a
 demand load, and the requests per 1,000 loads. The requirements set no
-target for these. Before is the chain tracker of `7bcdd1b`, after is this
+target for these. Each timing test fails when its covered or useful share falls
+under a floor set a margin below this release's figure
+(`doc/verification.rst`, Replay floors). The floors are this project's
+regression floors, not targets of the requirements or the specification. Before is the chain tracker of `7bcdd1b`, after is this
 release (`01e29e9`, the last full `make test`).
 
 | Trace | Covered L1 misses before, after | Useful prefetches after | Requests per 1,000 loads before, after | Make target |
