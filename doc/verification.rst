@@ -1082,6 +1082,35 @@ listed.
      - ``drop_chase_lifetime``
      - Equal to 1 (hand count)
 
+Deliberate test bugs
+--------------------
+
+The chase checks were tried on two deliberate test bugs, each a one-line
+change of the RTL applied to a copy of the repository and never committed.
+Both were run on the chase tests (``list_switch``, ``stride_change``), the
+kernel and synthetic trace tests and the memory-timing replay of every
+trace, 32 tests, with ``TB_SEED`` 7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Deliberate test bug
+     - RTL change
+     - Result with the checks of ``1121e36``
+   * - Hop consumer prefetches suppressed
+     - ``mpf_chase_engine``: the emit mask is cleared for hop entries, so a
+       hop chase sends its next read and no other slot's prefetch
+     - All 32 pass but ``kernel_spmv8_rows``, which fails on its known
+       training drops and coverage only. The timing figures equal those of
+       the main branch (hash 53.7% covered, 91.7% useful).
+   * - K held at 1
+     - ``mpf_link_bank``: the run-ahead distance used for an allocation is
+       always 1
+     - All 32 pass but ``kernel_spmv8_rows`` (same two errors). Covered
+       misses fall to 64.9% on colscan and 0.4% on rand_values, and useful
+       prefetches to 88.9% on spmv8, with no test failing.
+
 Running
 -------
 

@@ -1,5 +1,7 @@
 #include <string.h>
 
+#include "mpf_model.h"
+
 // Regression floors of the memory-timing replay, in percent: covered L1 misses and useful
 // prefetches. Each is this release's figure less the smaller of 5 points and a fifth of the
 // figure. -1 marks a useful share that is not checked because the trace has no prefetches.

@@ -126,6 +126,9 @@ int64_t mpf_acc_stat(int which);
 void model_acc_limits_changed(int64_t from);
 void model_acc_link_disabled(int tag, int64_t from);
 
+// regression floors of the memory-timing replay
+double mpf_timing_floor(const char *trace, int which);
+
 #ifdef __cplusplus
 }
 #endif
