@@ -9,7 +9,8 @@ stride-confident producer and frees itself. A hop entry follows a self-link
 (a list or tree walk), sending the next node's read before its consumer
 candidates, and parks at the hop limit until the producer catches up.
 
-The unit has four modules.
+The unit has seven modules. ``mpf_chase`` holds the entry state and connects
+the others by name.
 
 .. list-table::
    :header-rows: 1
@@ -18,8 +19,15 @@ The unit has four modules.
    * - Module
      - Contents
    * - ``mpf_chase``
-     - Entries, allocation, read issue and coalescing, answers, timeouts,
-       late check, events and counts
+     - Entry state and fields, payload RAMs, read issue and coalescing, local
+       reads, answers, timeouts, drain, ends and the engine hand-off
+   * - ``mpf_chase_alloc``
+     - Allocation: stale and held checks, free entry per lane, full drops
+   * - ``mpf_chase_walk``
+     - Probe hashes, walk check, behind queues, walk history, hop counts and
+       the cycle check of the next hop
+   * - ``mpf_chase_report``
+     - Late check, event lanes, the event queue instance and the event counts
    * - ``mpf_chase_engine``
      - Word pipeline: size and sign, full-width sums, hop selection and
        candidate emission
@@ -27,6 +35,10 @@ The unit has four modules.
      - Event queue toward ``mpf_link``, with merging
    * - ``mpf_chase_pick``
      - Round-robin pick of one entry out of 32, used three times
+
+The reads count, walk history, hop count and behind queue of each entry are
+held in ``mpf_chase_walk``, and ``mpf_chase`` reads the hop count back to park
+and release the entry.
 
 Entry
 -----
@@ -704,8 +716,17 @@ In the back-to-back replay the list producer retires an op every one or two
 cycles, so it passes every chase within a few ops, and each restarted chase
 sends about one read. Over the whole cyclic-lists trace, ``DROP_FILTER``
 rose from 168 to 478 and ``CHASE_CYCLE`` fell from 378 to 0, since restarted
-chases end before they complete a pass of a short cycle. Why the 64-node
-list in particular loses value reads was not traced.
+chases end before they complete a pass of a short cycle.
+
+The 64-node list loses value reads to a lock between the restart period and
+the list length. The producer retires four ops in five cycles, and a
+restarted chase sends its first read two cycles after its allocation, with
+two later ops in its behind queue, so the op after them ends it. Each chase
+therefore reads one node, and the next one starts four ops further on.
+With 64 nodes the restarts fall on the same 16 nodes in every pass, and
+their lines stay in the recent-line filter after the first pass, because
+the walk requests no other line. A monitor trace of the run showed 626
+restarts on 18 distinct nodes, all four ops apart after the first few.
 
 Synthesis
 ---------
@@ -756,6 +777,26 @@ are setup slacks at the slow corner.
      - 17,193.3
      - 199
      - 518
+   * - ``d5a6e26``
+     - 136,353
+     - 10
+     - 17,055.8
+     - 824.1
+     - 17,880.0
+     - 261
+     - 272
+
+The run of ``d5a6e26`` is the first after the split into seven modules, and
+the chase RTL has no other change since ``377395c``. The flow keeps the
+module hierarchy (``SYNTH_HIERARCHICAL`` in ``syn/config.mk``), so ABC maps
+``mpf_chase_alloc``, ``mpf_chase_walk`` and ``mpf_chase_report`` apart from
+the entry state, which costs 3,946 cells and 686.7 um2. The total negative
+slack is 0 ps. The worst path runs from the ``s_probe_index`` input through
+the walk check into the ``CHASE_LIFETIME`` and ``CHASE_OFFWALK`` counts of
+``mpf_chase_report``, and the register-to-register path from a flop of
+``mpf_chase`` whose name the netlist does not keep into the
+``CHASE_OFFWALK`` count. Yosys took 35 minutes of elapsed time on a shared
+machine.
 
 The run of ``377395c`` holds the walk check with its behind queues and the
 two-slot compare. Its worst path starts at the ``s_rnote_owner`` input and

@@ -436,21 +436,24 @@ observation expires (``DROP_OB_EXPIRE``). Each bank has a 32-entry op queue
 (``DROP_LINK_QUEUE`` when full).
 
 Observations are also lost around a context switch. A stale observation (one
-written before the switch) that gives way to a new one, or that a later
-switch frees, while the op that would apply or purge it is still queued,
-counts as ``DROP_OB_EXPIRE``. A self-observation carried by an op whose tag
+written before the switch) belongs to no producer instance after it. A stale
+observation that gives way to a new one, or that a later switch frees, counts
+as ``DROP_OB_EXPIRE`` while an op of its producer, made after it and before
+the switch, is still in its bank queue or in its table read, whether or not
+that op's tag will match. A self-observation carried by an op whose tag
 misses, so that the op allocates or skips the entry, counts as
 ``DROP_OB_PURGE``.
 
-Expiry follows the cycles of the link pipeline, not a strict record order.
-Let cycle 0 be the cycle in which a retire group is valid on ``s_ret``. Its
-observations are written at the end of cycle 2, after the ops whose table
-read came in cycle 1 have freed the observations they apply or purge. Those
-ops are the queued ops at the head of their bank queues and, in a bank with
-no queued op and no push pending, the oldest integer record of the bank in
-the group. So an op can free room for the observations of its own group,
-those of older lanes included, while an op that waits in its queue frees its
-observations only when it runs (``link.rst``, Observation buffer).
+Expiry and supersession follow the cycles of the link pipeline, not a strict
+record order. Let cycle 0 be the cycle in which a retire group is valid on
+``s_ret``. Its observations are written at the end of cycle 2, after the ops
+whose table read came in cycle 1 have freed the observations they apply or
+purge. Those ops are the queued ops at the head of their bank queues and, in
+a bank with no queued op and no push pending, the oldest integer record of
+the bank in the group. So an op can free room for the observations of its
+own group, those of older lanes included, while an op that waits in its
+queue frees its observations only when it runs (``link.rst``, Observation
+buffer).
 
 An op on a matching entry applies the observations whose producer stamp equals
 the entry's last-value stamp, pairing each consumer address with the value of
@@ -703,7 +706,9 @@ line there, waits on an outstanding read of the same line, is dropped with
 its read-table index as ``m_l2_req_tag``. The L2 must answer every value read
 it accepts, in any order. An answer is matched on tag and echoed line. One that
 matches no live read is discarded (``DROP_RSP_UNMATCHED``). An answer with
-``m_l2_rsp_error`` ends the chains waiting on it (``DROP_L2_ERR``).
+``m_l2_rsp_error`` ends the chains waiting on it (``DROP_L2_ERR``). Every
+chase read that waits on an outstanding read, its own or one it joined, gets
+its word or notice within 34 cycles of the answer.
 
 An answered line is kept in a four-line value buffer only while a slot is
 free of words still to be delivered. When all four slots are held, the line
@@ -867,9 +872,12 @@ counter indices and offsets are in ``registers.rst``.
    * - ``DROP_RECORD``
      - Third or fourth user-mode load of a retire group.
    * - ``DROP_OB_EXPIRE``
-     - Observation expired from a full observation buffer.
+     - Observation expired from a full observation buffer, or stale
+       observation lost at a context switch while an op of its producer is
+       queued (`Link table`_).
    * - ``DROP_OB_PURGE``
-     - Observation of an older producer instance purged.
+     - Observation of an older producer instance purged, or self-observation
+       of an op whose tag misses.
    * - ``DROP_LINK_QUEUE``
      - Link op queue full.
    * - ``DROP_FLIP``

@@ -73,14 +73,21 @@ Design
 
    * - Item
      - Reason
-   * - ``kernel_spmv8_rows`` overflows the observation buffer
+   * - ``kernel_spmv8_rows`` still expires observations
      - Every ``col_idx`` and ``val`` load of a row is a consumer of
-       ``row_ptr[i]``, so 16 observations wait for the next row's op beside
-       the eight ``x[col]`` observations, beyond the 16 entries of the
-       buffer. The RTL and the model both expire 30,220 observations
-       (``DROP_OB_EXPIRE``) over 53,830 loads and both recognize 9,430, so
-       the zero training drop target is missed by the specified buffer on
-       this kernel, and coverage is 55.7% (``test-top-kernel_spmv8_rows``).
+       ``row_ptr[i]``. The buffer keeps four observations of each instance
+       and supersedes the rest (29,056 ``OB_SUPERSEDED``), so the eight
+       ``x[col]`` observations keep their entries. The RTL still expires 8
+       observations (``DROP_OB_EXPIRE``) over 53,830 loads, so the zero
+       training drop target is missed on this kernel by 8, while coverage is
+       98.7%, 16,712 of 16,936 (``test-top-kernel_spmv8_rows``). A probe
+       build that printed every expiry showed all 8 in the kernel's first 90
+       cycles. The first op of each producer allocates its entry and, by
+       rule, applies and purges nothing, so the observations made before it
+       wait for the producer's next op beside the new ones and fill the
+       buffer once. The model does not yet apply the instance limit, so the
+       test fails on the direct candidates that the RTL forms and the model
+       does not.
    * - Tree walks are barely covered
      - In the memory-timing replay 7.2% of the tree kernel's demand L1
        misses are covered (``make test-timing-tree``). A hop chase follows
@@ -93,6 +100,20 @@ Design
        every record trains without a drop. ``mpf_stride`` has 261,142 cells
        and 30,217.8 um2 (``make synth-unit UNIT=stride``), about 3.3 times
        the area of the earlier version with a training cache and RAM macros.
+   * - Short strides against the model
+     - ``mpf_stride_cand`` counts the distance of a stride shorter than a
+       line in lines, as ``interface.rst`` now states, but the reference model
+       in ``dv/model`` still targets ``a + D * stride`` for every stride. The
+       top-level tests that meet short strides therefore fail on stride
+       candidates the model does not expect, and they are not in
+       ``TOP_KNOWN_FAIL``. Of the tests run, ``stride_table``,
+       ``stride_reset``, ``stride_switch``, ``same_cycle_raw``,
+       ``four_lane_chain``, ``dropped_producer``, ``switch_traffic``,
+       ``reset_traffic`` and the kernels ``stride``, ``spmv``, ``spmv8``
+       and ``colscan`` (also their timing replays) fail in this way, and
+       ``kernel_tree`` passes. The rest of the suite was not run. The unit
+       test, whose reference follows the new rule, passes
+       (``make test-unit-stride``).
    * - Micro-TLB not tagged with the ASID
      - The micro-TLB assumes the ASID changes only with a context switch
        event, as ``interface.rst`` requires of the core.
@@ -130,25 +151,36 @@ Design
        node lines of the 64-node list value-read while walked fell from 60
        of 63 to 18 of 63 with the walk check that holds up to two ops behind
        a new chase, while the 1,500-node list rose from 92 to 338 of 866 and
-       the memory-timing replay reads 62 of 63. The cause has not been
-       traced.
+       the memory-timing replay reads 62 of 63. The producer retires four
+       ops in five cycles there. A restarted chase sends its first read two
+       cycles after its allocation, when two later ops are already held, and
+       the op after them ends it with ``CHASE_OFFWALK``. So a chase restarts
+       every five cycles, four ops apart, and reads one node. Because 64 is
+       a multiple of four, the restarts fall on the same 16 nodes in every
+       pass (626 restarts on 18 distinct nodes), and after the first pass
+       their lines stay in the recent-line filter, because no other line is
+       requested, so every later read of them gets ``DUP``. The 1,500-node
+       list locks the same way (625 restarts on 375 nodes in 1.7 passes).
+       The period
+       comes from the walk rules of ``interface.rst`` and the two-cycle
+       issue latency, so no change local to ``mpf_chase`` removes the lock.
+       A shorter issue path only changes the period, and lists of another
+       length would lock instead. The cause was traced with a monitor bound
+       to ``mpf_chase`` in a build outside the repository.
    * - Dropped producer ops
      - The walk check follows one dropped producer op while the chase is at
        least two hops ahead. Two dropped ops in a row, or one dropped op with
        the chase a single hop ahead, end an on-walk chase with
        ``CHASE_OFFWALK``, and the next op restarts it.
-   * - Observations lost at a context switch without a count
-     - A stale observation that gives way to a new one while its producer op
-       is still queued, and a self-observation of an op that misses its tag,
-       are neither applied nor counted (review cases R4-2 and R4-3,
-       ``design_review.rst``). Neither loses a candidate that was already
-       formed, but the link trains on fewer observations.
-   * - Joined value read can wait on other owners
-     - Words of the read table go to waiting owners first and then by the
-       lowest owner index, so under back-to-back answers for other lines a
-       chase entry that joined an outstanding read can wait until its
-       256-cycle timeout. ``req.rst`` states no bound for this wait. Found by
-       reasoning during the read-table proofs, not probed.
+   * - Delivery bound of joined value reads not proved
+     - Words and notices of the read table are picked round robin, so every
+       waiter, owner or joined, gets its word or notice within 34 cycles of
+       the answer (``req.rst``, Delivery). The bound is checked by the
+       assertions ``a_word_within_entries`` and ``a_note_within_entries`` in
+       the unit and top-level simulations and by the ``join_starve`` case
+       of ``test-unit-req``, where the earlier owners-first pick held the
+       joined word for 103 cycles. No formal proof covers it, because the
+       read-table progress proof is bounded at 8 cycles.
 
 Verification
 ------------
@@ -242,7 +274,27 @@ Verification
    * - Observation buffer timing in the model
      - The model runs every link op in its own retire group, before the
        group's observations are written. An op that waits in a bank queue
-       frees its observations later in the RTL, so with a full buffer and a
-       queue backlog the two can count different expiries. This was found by
-       reading the rules, and no test has probed it. On ``spmv8_rows``, the
-       one kernel that fills the buffer, both count 30,220.
+       frees its observations later in the RTL, so with a queue backlog the
+       two can count different expiries and supersessions, and an op can
+       lose to a supersession an observation that it would have applied
+       (review case R5-7). The RTL alone counts stale observations lost
+       while an op of the old generation waits (R4-2), because the model
+       has no queue. This was found by reading the rules, and no test has
+       probed it.
+   * - Observation buffer rules ahead of the model
+     - The model does not yet keep four observations per producer instance.
+       Until it does, ``test-top-kernel_spmv8_rows`` fails on direct
+       candidates that only the RTL forms, and ``test-top-drop_ob_expire``
+       fails on ``DROP_OB_EXPIRE`` (0 against 64) and ``DROP_OB_PURGE`` (10
+       against 126). The twenty consumers of that test share one producer
+       instance, so under the limit it no longer fills the buffer and no
+       longer exercises expiry. ``test-unit-ob`` checks the rules against a
+       list model written with the RTL from the specification.
+   * - ``OB_SUPERSEDED`` summed as a training drop
+     - The kernel tests add ``OB_SUPERSEDED`` to their training drops, and
+       the drop accounting of the scoreboard treats it as lost stride
+       records and as a timing drop, although ``interface.rst`` says it is
+       not a training drop. ``test-top-kernel_colscan`` fails on this alone
+       (2 superseded, no expiry, coverage 100.0%), and the MEASURE line of
+       ``test-top-kernel_spmv8_rows`` gives 29,064 where the training drops
+       are 8.

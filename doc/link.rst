@@ -26,10 +26,26 @@ a 16-entry observation buffer (OB) until that op.
    * - ``mpf_link_queue``
      - Op queue of one bank, two pushes and one pop per cycle
    * - ``mpf_link_bank``
-     - Table RAM, valid, pending-K and proven arrays, the op pipeline with
-       forwarding, run-ahead, hop and probe outputs, chain-select flip queue
+     - One bank: table RAM, valid, pending-K and proven arrays, the stage
+       registers of the op pipeline with forwarding, tag check, K step and
+       hop chase lookup, the written entry and the write-back register, and
+       the event counts of the bank; it connects the five modules below
+   * - ``mpf_link_select``
+     - Second stage: the op's observations (its own first, then the four
+       the OB selected), stamp pairing, the OB entries the op frees and its
+       purge count
+   * - ``mpf_link_beta``
+     - Third stage: the 16 ``beta_i`` sums and their range and marker test
+       without the sums
    * - ``mpf_link_update``
-     - Compare and update of the four slots, slot choice and predictions
+     - Third stage: compare and update of the four slots, slot choice and
+       predictions
+   * - ``mpf_link_out``
+     - Third stage onwards: run-ahead, hop and grant decisions, ``K *
+       stride``, the allocation, probe and notice registers, direct
+       candidates through ``mpf_link_direct``
+   * - ``mpf_link_flip``
+     - Chain-select flip queue of one bank and the count of flips it loses
    * - ``mpf_link_direct``
      - Line merge, the direct candidate buffer of one bank and its count of
        candidates of an old generation
@@ -37,6 +53,9 @@ a 16-entry observation buffer (OB) until that op.
      - Carries event counts above 7 per cycle over to later cycles
    * - ``mpf_link_add``
      - Parallel-prefix adder used for every sum of 64 bits or more
+   * - ``mpf_link_sumeq``
+     - Test of ``a + b == k`` without the sum, for the range and marker test
+       and the beta compare
 
 Entry format
 ------------
@@ -117,15 +136,33 @@ Observation buffer
 ~~~~~~~~~~~~~~~~~~
 
 An OB entry holds the producer hash and stamp, the consumer hash and address,
-and the retire group and lane that made it. Entries are kept in program order.
-An observation with the same producer hash, producer stamp and consumer hash
-as a live entry replaces it and becomes the youngest. When no entry is free,
-the oldest one expires (``DROP_OB_EXPIRE``).
+the retire group and lane that made it, and a count of the queued ops that
+will see it. Entries are kept in program order. Entries with the same
+producer hash and stamp belong to one producer instance. An observation is
+written by the first of these rules that applies:
+
+#. An observation with the same producer hash, producer stamp and consumer
+   hash as a live entry replaces it and becomes the youngest.
+#. When four live entries already belong to its instance, it takes the place
+   of the oldest of them, which is counted as ``OB_SUPERSEDED``. An op applies
+   at most four observations, so a fifth one of an instance could never be
+   applied, and it is not a training drop.
+#. It takes a free entry.
+#. It takes the place of the oldest entry, which expires
+   (``DROP_OB_EXPIRE``).
+
+The two observations of a retire group are written in lane order. Lane 1 sees
+the buffer as lane 0 left it, so lane 0's new entry counts toward lane 1's
+instance, and an entry that lane 0 replaced, superseded or expired is no
+longer there for lane 1. When both lanes have the same instance and consumer,
+only lane 1 is written, which leaves the same entries and counts as writing
+lane 0 and then replacing it.
 
 The observations of a retire group are written at the end of the group's
 cycle 2, and entries used or purged by an op are freed at the end of the op's
-cycle 2, before the writes of that cycle. Expiry is decided by the writes, so
-the order of the two matters only when the buffer is full:
+cycle 2, before the writes of that cycle. Supersession and expiry are decided
+by the writes, so the order of the two matters when an instance already has
+four entries or the buffer is full:
 
 * A bypassed op has its cycle 2 together with its own group. It frees its
   entries before the group's observations are written, including those of
@@ -149,9 +186,74 @@ A context switch marks every entry stale, including those written in the
 switch cycle by the records of the old generation. A stale entry is seen only
 by ops of an old generation, so the ops that drain across the switch apply
 and purge their observations as before, while ops of the new generation and
-the producer test of new records ignore it. A stale entry is never replaced,
-gives way without a count when an observation needs its place (stale entries
-are always the oldest), and is freed at the next switch.
+the producer test of new records ignore it. A stale entry belongs to no
+instance, so it is never replaced or superseded. It gives way when an
+observation needs its place (stale entries are always the oldest), and it is
+freed at the next switch.
+
+The op count of an entry is raised for each record pushed into a bank queue
+that will see the entry: a record of the entry's producer hash pushed while
+the entry is live and not stale, and a lane 1 record pushed in the cycle its
+group's lane 0 observation is written. It is lowered when such an op reaches
+its second stage, whether or not its tag matches. A stale entry that gives
+way, or that a switch frees, while its count is not zero is counted as
+``DROP_OB_EXPIRE``, because an op of the old generation would have found it.
+A stale entry with a count of zero goes without a count, since only ops of
+the new generation remain for its producer and they cannot see it. The count
+never exceeds 33, the depth of a bank queue and the table read.
+
+.. list-table:: OB counts
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Counter
+     - Counted
+   * - ``OB_SUPERSEDED``
+     - Entry whose place a fifth observation of its instance took (up to 2
+       per cycle)
+   * - ``DROP_OB_EXPIRE``
+     - Live entry expired from a full OB, and stale entry that gave way or
+       was freed by a switch while its op count was not zero (up to 16 per
+       cycle, carried over)
+
+``OB_SUPERSEDED`` is presented one cycle after the write and
+``DROP_OB_EXPIRE`` two cycles after it, because the expired and freed
+entries are registered before they are summed.
+
+The write logic of both lanes runs in the write cycle, on the registered
+entries, the staged observations and the removals of the two banks. Each
+entry's rank among the live entries, and among the live entries of each
+lane's instance, is a popcount of the older entries of that set, so the
+oldest and second oldest entries of every set are known at once, as are the
+instance sizes. Lane 1 chooses among these from flags of lane 0's decision
+rather than from lane 0's entry vector, so the two lanes are decided side by
+side. The op counts are updated from the producer test compare and from the
+candidate vectors of the second stage, and they feed only the counts, so
+neither the observation selection of the banks nor the write logic waits on
+them.
+
+.. list-table:: ``make synth-unit UNIT=link_ob`` at ``4b748b3``, slow corner, 500 ps input and output delays
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - Standard cells, area
+     - 32,469, 4,060.2 um2
+   * - Worst setup slack (op hash to the selected observations)
+     - +218 ps
+   * - Removals of the banks to the OB registers
+     - +752 ps
+   * - Staged observations to the OB registers
+     - +711 ps
+   * - Removals to ``superseded``
+     - +505 ps
+   * - Register to register
+     - +1,126 ps
+
+The removals may therefore arrive up to about 1.25 ns into the cycle. The
+unit run does not include the bank, so the whole write path is timed only by
+``make synth-unit UNIT=link``, which was not run for this version.
 
 Op rules
 ~~~~~~~~
@@ -193,8 +295,11 @@ On a tag mismatch (or an invalid entry) with at least one candidate
 observation, a valid entry with the hysteresis bit set only clears the bit.
 Otherwise the entry is allocated (``LINKS_ALLOCATED``): tag, value and stamp
 of the record, ``K = 1``, hysteresis 0, all slots invalid, and the pending-K
-and proven flags of the index cleared. An allocation applies and purges
-nothing. Without a candidate observation a mismatching op changes nothing.
+and proven flags of the index cleared. An allocation applies nothing and
+leaves the OB as it is. A self-observation carried by a mismatching op, which
+allocates the entry or only clears the hysteresis bit, is lost with the op and
+counted as ``DROP_OB_PURGE``. Without a candidate observation a mismatching op
+changes nothing.
 
 Predictions
 ~~~~~~~~~~~
@@ -264,28 +369,38 @@ the head, which is then its cycle 1.
 
 .. list-table:: Op pipeline of one bank (op read in cycle 1)
    :header-rows: 1
-   :widths: 10 90
+   :widths: 8 67 25
 
    * - Cycle
      - Work
+     - Modules
    * - 1
      - Table read issued (queue head, else the bypassing record). Record and
        observation fields registered.
+     - ``mpf_link``, ``mpf_link_bank``
    * - 2
      - Producer test and queue push. Table data, forwarding, tag check, OB
-       selection, stamp pairing, OB removal and purge count, 16
-       ``beta_i`` subtractions at 68 bits, K step, hop chase lookup.
+       selection, stamp pairing, OB removal and purge count, K step, hop
+       chase lookup. The four selected observations (consumer hash and
+       address) and the last value are registered.
+     - ``mpf_link_bank``, ``mpf_link_ob``, ``mpf_link_select``
    * - 3
-     - Stride verdict of a bypassed op arrives. Slot match, slot choice,
-       compare and ``Q`` update, write-back to the RAM. Best ``alpha`` on the
-       old ``Q`` and four ``alpha * V + beta`` sums. ``K * stride`` by shift
-       and add. Notice, probe and flips registered.
+     - Stride verdict of a bypassed op arrives. 16 ``beta_i`` subtractions at
+       68 bits, beside them the range and marker test without the sums.
+       Slot match, slot choice, sum-addressed compare and ``Q`` update,
+       write-back to the RAM. Best ``alpha`` on the old ``Q`` and four
+       ``alpha * V + beta`` sums. ``K * stride`` by shift and add. Notice,
+       probe and flips registered.
+     - ``mpf_link_beta``, ``mpf_link_update``, ``mpf_link_bank``,
+       ``mpf_link_out``, ``mpf_link_flip``
    * - 4
      - Line merge. The first direct candidate leaves on ``m_cand`` when the
        bank's candidate buffer is empty. Probe, notice and flip outputs are
        valid. Run-ahead address ``VA + K * stride``.
+     - ``mpf_link_out``, ``mpf_link_direct``, ``mpf_link_flip``
    * - 5
      - Allocation output valid.
+     - ``mpf_link_out``
 
 For a bypassed op a direct candidate is therefore on ``m_cand`` in cycle 4,
 which is the cycle the block budget gives to the candidate queue in mpf_xlat.
@@ -316,11 +431,12 @@ this order:
 #. the write-back register of the op that left cycle 3 one cycle ago,
 #. the RAM and the valid flops.
 
-The subtraction in cycle 2 uses the forwarded last value, which is the
-previous record's value, so it stays outside the compare-and-update loop. The
-loop itself runs from the write-back register through the 2:1 forward
-multiplexer, slot match, slot choice, beta compare and ``Q`` update, back into
-the write-back register. An op that is killed never writes and is never
+The subtraction in cycle 3 uses the forwarded last value, which is the
+previous record's value and is registered in cycle 2, so it stays outside the
+compare-and-update loop. The loop itself runs from the write-back register
+through the 2:1 forward multiplexer, slot match, slot choice, the
+sum-addressed beta compare and ``Q`` update, back into the write-back
+register. An op that is killed never writes and is never
 forwarded. An op of an old generation writes and forwards like any other.
 
 OB candidate selection runs in cycle 2 on the registered OB state, and the
@@ -404,10 +520,15 @@ Event counts
    * - Counter
      - Counted
    * - ``DROP_OB_EXPIRE``
-     - Observation expired from a full OB (up to 2 per cycle)
+     - Observation expired from a full OB, and stale observation lost while
+       an op of its producer is queued (up to 16 per cycle)
+   * - ``OB_SUPERSEDED``
+     - Observation given up for a newer one of the same producer instance
+       beyond four (up to 2 per cycle)
    * - ``DROP_OB_PURGE``
      - Visible observation or self-observation of a hit producer that was
-       not applied, and applied observation left without a slot
+       not applied, self-observation of an op whose tag misses, and applied
+       observation left without a slot
    * - ``DROP_LINK_QUEUE``
      - Producer op dropped at a full bank queue
    * - ``OBS_RECOGNIZED``
@@ -424,27 +545,62 @@ Event counts
        buffer cleared by a switch (up to 8 per bank and cycle)
 
 Counts above 7 in one cycle are carried over and reported in later cycles, so
-the totals are exact. ``DROP_OB_EXPIRE``, ``OBS_RECOGNIZED``,
-``DROP_QUEUE_DIRECT``, ``DROP_FLIP`` and ``DROP_STALE`` leave one cycle after
-their event and ``DROP_OB_PURGE`` two
-cycles after the op's second stage, because their increments are registered
-to keep the counting off the stage paths.
+the totals are exact. ``OBS_RECOGNIZED``, ``DROP_QUEUE_DIRECT``,
+``DROP_FLIP`` and ``DROP_STALE`` leave one cycle after their event,
+``DROP_OB_EXPIRE`` and ``OB_SUPERSEDED`` two cycles after it, and
+``DROP_OB_PURGE`` two cycles after the op's second stage, because their
+increments are registered to keep the counting off the stage paths.
 
 Timing
 ------
 
 Sums of 64 bits or more (the 16 ``beta_i`` subtractions, the four candidate
-sums and the run-ahead address) use ``mpf_link_add``, one adder with the
-carry in placed on an extra low bit, which the flow maps as a parallel-prefix
-adder.
+sums and the run-ahead address), and the 16 47-bit sums of the range test,
+use ``mpf_link_add``, one adder with the carry in placed on an extra low bit,
+which the flow maps as a parallel-prefix adder.
 
-The second stage runs from the OB and the bank registers to the ``beta_i``
-registers. Each OB entry's rank among the candidates of the op is a popcount
-of the younger candidates, and each of the four selected observations is an
-AND-OR over the one-hot ranks. The same-group entry, which depends on the
-record registers and the context generation, shifts the ranks by one through
-a late select after the count. Purges are counted from the applied
-observations and registered before the event counts.
+The second stage runs from the OB and the bank registers to the registers
+of the selected observations. Each OB entry's rank among the candidates of the
+op is a popcount of the younger candidates, and each of the four selected
+observations is an AND-OR over the one-hot ranks. The same-group entry, which
+depends on the record registers and the context generation, shifts the ranks
+by one through a late select after the count. Purges are counted from the
+applied observations and registered before the event counts. The stage
+registers the selected consumer hashes and addresses, the applied flags and
+the last value, not ``beta_i``.
+
+The subtraction moved out of the second stage, which it shared with the OB
+selection, into the third. The selection did not move into the first stage
+instead, beside the table read, although the op's hash is known there. An op
+frees the OB entries it applies or purges at the end of its second stage, by
+their index in the OB, and only on a tag hit, which the table read gives in
+that stage. A selection made a cycle earlier would name entries by indices
+that the buffer's writes of that cycle may already have given to other
+observations: the observations of the previous retire group are written then,
+and each may replace an entry, take a freed one or expire the oldest, and the
+bank does not see where they go. A bypassed op also needs exactly those
+observations (a consumer in the previous group of its producer's previous
+instance, the common case of a loop), and would have to free them by an index
+it never learns. Moving the selection would have needed the OB to report its
+write places, which the buffer's interface does not offer, or would have
+changed which observations an op applies, purges and expires. With the
+subtraction in the third stage the OB is read as before and every op sees the
+same observations.
+
+The third stage therefore does not wait for ``beta_i`` on any path that
+decides the update. The compare of a slot's beta with its observation is
+sum-addressed: ``a - alpha * V == beta`` at 68 bits is tested as ``a + ~(alpha
+* V) + ~beta + 2 == 0``, one carry-save step and a carry-free equality
+(``mpf_link_sumeq``: if ``x + y == k``, the carry into each bit is ``x ^ y ^
+k`` there, and it must equal the carry the bit below makes), and the marker
+beta never matches. The range test, which decides between a decrement and the
+unusable marker, takes the carry into bit 47 from a 47-bit sum and tests the
+21 high bits carry-free for that carry being 0 or 1, and the marker test is a
+carry-free equality at full width. Only the betas written on a mismatch and
+into a new slot wait for the 16 full subtractions, on their way into the
+write-back register and the RAM. The bound checker asserts on every op that
+the fast range test and the sum-addressed compare equal the same tests made
+on the full sums.
 
 The third stage holds the compare-and-update loop. The best and lowest
 ``Q`` are found in parallel rather than by running maxima, and because a
@@ -460,66 +616,66 @@ Synthesis
    :widths: 40 30 30
 
    * - Figure
-     - RTL ``61dec99``
-     - RTL ``b8e4d76``
+     - RTL ``b8e4d76`` (subtraction in the second stage)
+     - RTL ``2f94a37`` (subtraction in the third stage)
    * - Standard cells, macros
-     - 215,814, 60
      - 216,481, 60
+     - 249,090, 60
    * - Standard cell, macro and total area (um2)
-     - 28,707.3, 16,511.3, 45,218.6
      - 28,744.6, 16,511.3, 45,255.9
+     - 31,996.8, 16,511.3, 48,508.1
    * - Worst setup slack
-     - -248 ps (input ``ctx_gen`` to ``s3_obs_fits_reg``)
      - -97 ps (register to register)
+     - +261 ps (register to register)
    * - Total negative slack
-     - -4,132 ps
      - -403 ps
+     - 0 ps
    * - Register to register
-     - -81 ps (``s2_hash_reg`` to ``s3_obs_fits_reg``)
-     - -97 ps (same path, bank 1)
+     - -97 ps (``s2_hash_reg`` to ``s3_obs_fits_reg``, bank 1)
+     - +261 ps (``s3_forward_reg`` to ``u_flip.flip_count_reg``)
    * - Named path ``link compare-and-update loop``
-     - +1,166 ps
      - +1,162 ps
-   * - Second stage, OB registers to ``beta_i`` registers
-     - +212 ps (``prod_hash_reg`` to ``s3_obs_beta_reg``)
+     - +976 ps
+   * - Second stage into the third-stage registers
+     - -97 ps (into ``s3_obs_fits_reg``)
+     - +368 ps (``s2_hash_reg`` to ``s3_purge_reg``); +872 ps into
+       ``s3_obs_valid_reg``, +1,156 ps into ``s3_obs_va_reg``
+   * - Third stage into the flip queue, outputs and write-back
      - not measured
-   * - Third stage into the flip, allocation and candidate registers
-     - +292 ps (``s3_forward_reg`` to ``flip_count_reg``)
-     - not measured
+     - +261 ps into ``u_flip``, +507 ps into ``u_out``, +636 ps into
+       ``wb_entry_reg``
+   * - Third stage from the selected observations
+     - not applicable
+     - +738 ps (``s3_obs_va_reg`` through the range test to
+       ``u_flip.flip_count_reg``)
 
 The macros are ``fakeregfile_128x64``. ``s2_hash_reg`` is named
 ``ob_op_hash`` in the netlist. Inputs and outputs carry 500 ps of delay.
 
-The run of ``61dec99`` takes 21 minutes 43 seconds in Yosys, mapping
-included, and that of ``b8e4d76`` 30 minutes 54 seconds on a shared machine.
-The report applies the checks of ``syn/sta.tcl`` to every leaf cell of the
-hierarchical netlist, and the two stage rows of ``61dec99`` use the same
-worst-path search between the register groups named.
+The run of ``2f94a37`` took 29 minutes 36 seconds in Yosys, mapping
+included, on a shared machine, that of ``b8e4d76`` 30 minutes 54 seconds. The
+report applies the checks of ``syn/sta.tcl`` to every leaf cell of the
+hierarchical netlist. The stage rows of ``2f94a37`` use the same worst-path
+search between the register groups named, run on the same netlist.
 
-The second stage, estimated at or over 2.5 ns, is the one failing
-register-to-register path. It runs from the op's hash through the OB
-candidate compare, the rank count, the one-hot selection, the bank's
-observation multiplexer and the 68-bit subtraction into the range check.
-The same measurement gave +56 ps at ``837e6a9`` and +9 ps at ``df68091``.
-At ``4b26ee1``, where the same-group entry selects late and the adder became
-one parallel-prefix sum, it gave -88 ps, with about 600 ps after the sum in
-the 48-bit test for the unusable marker, which the per-module mapping had
-built as a chain. That test now runs in the third stage (``61dec99``), and
-the path still misses by 81 ps. The inputs ``ctx_gen`` (-248 ps) and
-``ctx_switch`` (-191 ps) reach the same registers through the staged
-observation's valid bit, and ``ctx_gen`` also reaches the outputs through the
-generation checks (-45 ps against the 500 ps input and output delays). Since
-the old-generation ops drain, the staged observation's valid bit no longer
-depends on ``ctx_gen`` or ``ctx_switch``, and at ``b8e4d76`` no input or
-output path is among the failing ones. At ``5b6bbd9`` the expiry count was
-still combinational to ``m_cnt_inc`` and missed by 230 ps against the output
-delay, so it is now registered. The second stage still misses, by 189 ps at
-``5b6bbd9`` and 97 ps at ``b8e4d76``, on the same path, which shows how much
-the per-module mapping alone moves it. After the 111 ps clock-to-output
-delay, its report at ``5b6bbd9`` spends about 330 ps in the hash compare,
-500 ps in the rank count and compare, 340 ps in the selection, 180 ps in the
-bank's multiplexer, 990 ps in the subtraction and 220 ps in the range check.
-These misses are listed in ``known_issues.rst``.
+With the 16 ``beta_i`` sums in the third stage (`Timing`_) no path of the
+unit fails at the slow corner. The second stage, which missed by 81 to 189 ps
+in every run since ``4b26ee1`` (-97 ps at ``b8e4d76``, where its report spent
+about 330 ps in the hash compare, 500 ps in the rank count and compare,
+340 ps in the selection, 180 ps in the bank's multiplexer, 990 ps in the
+subtraction and 220 ps in the range check), now ends at the selected
+observations: the stamp pairing and the purge count are its longest paths
+(+368 ps into ``s3_purge_reg``, +872 ps into the applied flags) and the
+selected addresses have 1,156 ps to spare. In the third stage the range test
+from the registered addresses reaches the flip queue with 738 ps to spare, so
+the worst path stays the one through the forward multiplexer, slot match and
+``Q`` update into the flip count (+261 ps, +292 ps at ``61dec99``), and the
+compare-and-update loop keeps +976 ps with the sum-addressed compare in it.
+The fast tests cost 32,609 cells and 3,252.2 um2 of standard-cell area: per
+bank 16 carry-save compares and 64 carry-free equalities of up to 68 bits and
+16 sums of 47 bits. The stage registers hold 464 flops fewer per bank: the
+four addresses and the last value (320 bits) in place of the 16 betas and
+range bits (784).
 
 Technology mapping of the flattened unit did not finish. The ABC input of
 the previous version held 414,279 AND nodes at 210 levels, with 30,238
@@ -547,7 +703,9 @@ event counts with a reference model written from this document
 checker ``rtl/sva/mpf_link_checker.sv`` is bound in and asserts queue bounds,
 one op per bank and cycle, forwarding source, the marker rule, generation of
 outgoing candidates, the OB age order, that stale OB entries
-are older than all others, and that a push is lost only to a full queue.
+are older than all others, that a push is lost only to a full queue, and
+that the third stage's range and marker test and sum-addressed compare equal
+the same tests on the full ``beta_i`` sums.
 Every case also requires the ``DROP_FLIP`` total to
 equal the reference flips that did not leave the bank.
 
@@ -586,6 +744,12 @@ with ``N passed, N failed``.
        ops drop within 4 of a queue count
    * - hysteresis
      - First conflict clears the bit, the second allocates
+   * - self_miss
+     - Self-observations of ops whose tag misses: the first op of a self-link
+       producer allocates, and another producer on a confident entry's index
+       first clears its hysteresis bit, then allocates. Each of the three
+       self-observations counts as ``DROP_OB_PURGE`` (four purges in all) and
+       three entries are allocated
    * - flip
      - First flip after three mismatches, with the consumer's index
    * - flip_overflow
@@ -620,4 +784,4 @@ with ``N passed, N failed``.
 
 The reference does not model cycles, so apart from ``ob_expire`` the cases
 keep the OB below 16 live observations and, except where stated, the bank
-queues short. All 16 cases pass on this version, with the checker bound.
+queues short. All 17 cases pass on this version, with the checker bound.

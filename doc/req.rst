@@ -128,10 +128,36 @@ Delivery
 --------
 
 Words leave on ``m_word`` and notices on ``m_rnote``, at most one of each per
-cycle, one cycle after the waiter is picked. Owners of a read are picked
-before waiters that joined it, and the lowest chase index goes first within
-each group. The word is bits ``[64*VA[5:3] +: 64]`` of the buffered line, and
-``mpf_chase`` applies the load size and sign.
+cycle, one cycle after the waiter is picked. Words and notices have a
+round-robin pointer each. The waiter picked is the first one with a word (or
+notice) at or after the pointer, counting up and wrapping, and the pointer
+then moves to the entry after it. A waiter that owns its read and one that
+joined it are treated alike. The word is bits ``[64*VA[5:3] +: 64]`` of the
+buffered line, and ``mpf_chase`` applies the load size and sign.
+
+A pick is made in every cycle in which a waiter has a word, so at most
+``MPF_CHASE_ENTRIES - 1`` (31) other words are picked before a given waiter.
+This gives the delivery bound below, which holds under any traffic on the
+request, local-read and answer ports. A context switch clears the waiters
+instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - From
+     - Word or notice on ``m_word`` or ``m_rnote`` at the latest in
+   * - Cycle N of the answer on ``m_l2_rsp``, for every waiter of the read,
+       owner or joined
+     - Cycle N + 34 (``MPF_CHASE_ENTRIES`` + 2)
+   * - Cycle N of a lookup on ``s_xreq`` or ``s_lread`` that hits the value
+       buffer or is dropped
+     - Cycle N + 34
+   * - First cycle with the waiter in word or notice delivery
+     - 32 cycles later
+
+The two extra cycles are the pending-update register and the output register.
+The bound is 18 cycles at the ``MPF_SMALL`` size of 16 chase entries.
 
 Every value read accepted on ``s_xreq`` and every local read of the current
 generation gets exactly one word or one notice, unless a context switch clears
@@ -232,8 +258,9 @@ shows ``m_l2_req_valid`` in the next cycle unless a flush line withdraws it,
 that no line enters
 the queue twice within a 64-request window (kept by the checker itself), that
 nothing of an older context or TLB generation enters the queue, that no two
-live read-table entries share a line and that a live read has at most one
-owner.
+live read-table entries share a line, and that no waiter keeps a word or a
+notice for ``MPF_CHASE_ENTRIES`` cycles without being picked
+(``a_word_within_entries``, ``a_note_within_entries``).
 
 Unit test
 ---------
@@ -268,6 +295,12 @@ counter totals are in the stated range.
    * - ``join_on_answer``
      - A read joins a line in the cycle of its answer, once with a good answer
        and once with an error answer
+   * - ``join_starve``
+     - 120 value reads, one a cycle, answered 12 cycles later, so answers for
+       other lines come one a cycle. Entry 31 joins the read of entry 30
+       with a local read, and its word must leave within 34 cycles of the
+       answer. The word is compared with the reference in every cycle, and
+       at least one other word must leave while entry 31 waits.
    * - ``withdraw``
      - Output queue full with the L2 not ready, withdrawn by a context
        switch, by a TLB flush and by translation turned off
@@ -290,31 +323,40 @@ counter totals are in the stated range.
 Synthesis
 ---------
 
-Figures from ``make synth-unit UNIT=req`` at the slow corner before placement,
-on the RTL of commit ``85a02fc`` (the unit has not changed since). The run was
-made with ``SYNTH_HIERARCHICAL=1`` on the command line, which keeps
-``mpf_req_filter`` as its own module. The default flattened run does not
-finish (see `Mapping time`_). The netlist was timed
-with the checks of ``syn/sta.tcl``, which skip hierarchical instances.
+Figures from ``make synth-unit UNIT=req`` at the slow corner before placement.
+The first run is on the RTL of commit ``85a02fc`` and was made with
+``SYNTH_HIERARCHICAL=1`` on the command line, which keeps ``mpf_req_filter``
+as its own module. The second is on the RTL of ``b0b0467``, with the
+round-robin delivery, and the flow now keeps the hierarchy by default
+(``syn/config.mk``). The default flattened run does not finish (see `Mapping
+time`_). The netlists were timed with the checks of ``syn/sta.tcl``, which
+skip hierarchical instances.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 30 35 35
 
    * - Figure
-     - Value
+     - ``85a02fc``
+     - ``b0b0467``
    * - Standard cells
      - 46,922
+     - 46,626
    * - Area
      - 6,862.7 um2
+     - 6,865.1 um2
    * - Worst setup slack
      - +825 ps (``m_l2_rsp_tag`` to a value-buffer line flop)
+     - +763 ps (``m_l2_rsp_tag`` to a value-buffer line flop)
    * - Total negative slack
+     - 0 ps
      - 0 ps
    * - Register to register
      - +1,424 ps (read-table line to a filter entry enable)
+     - +1,361 ps (``word_ptr_reg`` to ``m_word_data``)
    * - Yosys CPU time
      - 123 s
+     - 217 s
 
 Mapping time
 ~~~~~~~~~~~~

@@ -204,13 +204,13 @@ does not depend on the port budgets. Runs marked H used
      - Area (um2)
      - RTL
    * - ``mpf_dep`` (H)
-     - +211
+     - +244
      - 0
-     - +834
-     - 50,036
+     - +884
+     - 46,358
      - 0
-     - 6,475.8
-     - ``837e6a9``
+     - 6,011.9
+     - ``6a2f906``
    * - ``mpf_stride``
      - +483
      - 0
@@ -220,37 +220,37 @@ does not depend on the port budgets. Runs marked H used
      - 30,217.8
      - ``690b255``
    * - ``mpf_link`` (H)
-     - -248
-     - -4,132
-     - -81
-     - 215,814
+     - +261
+     - 0
+     - +261
+     - 249,090
      - 60
-     - 45,218.6
-     - ``61dec99``
+     - 48,508.1
+     - ``2f94a37``
    * - ``mpf_chase``
-     - +442
+     - +261
      - 0
-     - +856
-     - 100,206
+     - +272
+     - 136,353
      - 10
-     - 13,894.3
-     - ``4f7a33e``
+     - 17,880.0
+     - ``d5a6e26``
    * - ``mpf_xlat``
-     - +545
+     - +326
      - 0
-     - +1,143
-     - 19,206
+     - +620
+     - 20,441
      - 0
-     - 2,723.8
-     - ``70806ef``
+     - 2,919.8
+     - ``b673dea``
    * - ``mpf_req`` (H)
-     - +825
+     - +763
      - 0
-     - +1,424
-     - 46,922
+     - +1,361
+     - 46,626
      - 0
-     - 6,862.7
-     - ``85a02fc``
+     - 6,865.1
+     - ``b0b0467``
    * - ``mpf_acc``
      - +933
      - 0
@@ -299,7 +299,8 @@ loaded machine, and fails on two paths only. The second link stage misses
 by 108 ps (from the op's observation selection through the subtraction into
 ``s3_obs_fits_reg``), as in the unit run. The direct candidate buffer of
 link bank 0 (``va_reg``) reaches the notice queue of ``mpf_xlat``
-(``data_reg``) 87 ps late. That path has not been analysed.
+(``data_reg``) 87 ps late (`Direct candidate path into mpf_xlat`_).
+Both paths were changed in the RTL after that run.
 
 Named paths
 ~~~~~~~~~~~
@@ -327,9 +328,98 @@ Named paths
      - +834 (``837e6a9``)
      - +827
 
-The one failing register-to-register path of the unit runs is the second
-link stage (``link.rst``, Synthesis), which two restructurings brought from
-an estimated miss to -81 ps but did not close.
+No unit run has a failing register-to-register path. The second link stage,
+which two restructurings had brought only to -81 ps, closes at +368 ps since
+its 16 ``beta_i`` sums moved to the third stage (``link.rst``, Synthesis).
+
+Direct candidate path into mpf_xlat
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the ``make synth`` run of ``b029f6b`` the path from ``va_reg`` in the
+direct candidate buffer of link bank 0 to ``data_reg`` of the ``mpf_xlat``
+notice queue had -87 ps. The path was traced in a wrapper of the two
+``mpf_link_direct`` buffers, ``mpf_xlat`` and ``mpf_acc``, which is not in the
+repository, synthesized with the flow, configuration and timing script of
+``make synth-unit`` and timed with OpenSTA at the slow corner. The wrapper
+drives the buffer inputs and the other ports of ``mpf_xlat`` from ports, so
+its register-to-register figures stand for the shape of the path and not for
+its slack in ``mpf_top``. In the wrapper the path had -346 ps, and its arrival
+times were as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 64 20
+
+   * - Unit
+     - Logic
+     - Arrival (ps)
+   * - ``mpf_link_direct``
+     - 58-bit line compares between the four slots and with the hop line,
+       line merge, buffer bypass and the generation gate on ``m_valid``
+     - 848
+   * - ``mpf_xlat``
+     - Direct queue bypass, source priority and its fanout, candidate select
+       onto ``m_dis_pf_id``
+     - 1,396
+   * - ``mpf_acc``
+     - ``pf_id`` fanout to the 64 link tags, compare and reduction onto
+       ``s_dis_disabled``
+     - 1,968
+   * - ``mpf_xlat``
+     - Enable check and the check chain into the notice lane of the checks
+     - 2,311
+   * - ``mpf_xlat``
+     - Notice queue admission over four lanes, placement and data select
+     - 2,838
+
+The notice queue is the end of the path, but the queue pops and the miss
+queue write follow the same arbitration and failed in the wrapper as well
+(-257 ps into the direct queue, -149 ps into the miss queue). The output
+register had +82 ps.
+
+The line compares and the address checks were moved ahead of the buffer's
+stage register. ``mpf_link_direct`` now registers, beside each slot's VA, the
+equality of its line with each lower slot and with the hop line, the
+canonical flag (VA[63:47] all equal) and the null-page flag (VA[47:12] zero),
+and carries both flags with the candidate on ``m_canon`` and ``m_null``.
+After the register only the merge of the registered match bits, the bypass
+and the generation gate remain, and ``mpf_xlat`` takes the two flags instead
+of computing them from ``s_direct_va``. The candidates, their order and the
+direct-path latency of 6 cycles are unchanged (``make test-top-latency``).
+
+In the wrapper the path now has +150 ps, with ``m_valid`` at 446 ps, and its
+worst register-to-register paths are +150 ps into the notice queue, +237 ps
+into the direct queue, +347 ps into the miss queue and +554 ps into the
+output register.
+
+The compares add about 290 ps between the buffer inputs and the new
+registers. In the link bank they follow the ``alpha * V + beta`` sums of the
+third stage, so the flow of ``make synth-unit UNIT=link_bank`` was run on the
+RTL of ``df59cc8`` to time the bank's side. Its worst register-to-register
+path is the hop-line compare, which waits for the choice of the self slot and
+the selection of its sum before the 58-bit compare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Registers in ``u_direct``
+     - Worst slack from a bank register (ps)
+   * - ``kill_match_reg`` (hop line)
+     - +199
+   * - ``same_line_reg`` (lower slots)
+     - +323
+   * - ``canon_reg``
+     - +405
+   * - ``null_reg``
+     - +468
+   * - ``va_reg``, unchanged by the move
+     - +611
+
+Every one of these paths starts at ``s3_forward_reg``. The bank run's worst
+slack, -89 ps, is on the output ``cnt_flip_drop`` with its 500 ps port
+budget, outside the logic that was moved. The whole design has not been
+synthesized with this change.
 
 Reduced configuration
 ---------------------

@@ -43,6 +43,8 @@ module mpf_link (
     output wire [             `MPF_REC_LANES-1:0] m_cand_valid,
     output wire [   `MPF_REC_LANES*`MPF_VA_W-1:0] m_cand_va,
     output wire [             `MPF_REC_LANES-1:0] m_cand_va_ok,
+    output wire [             `MPF_REC_LANES-1:0] m_cand_canon,
+    output wire [             `MPF_REC_LANES-1:0] m_cand_null,
     output wire [`MPF_REC_LANES*`MPF_PF_ID_W-1:0] m_cand_pf_id,
     output wire [  `MPF_REC_LANES*`MPF_GEN_W-1:0] m_cand_gen,
 
@@ -181,7 +183,9 @@ module mpf_link (
   wire [ L*S*HW-1:0] ob_sel_cons_hash;
   wire [ L*S*VW-1:0] ob_sel_va;
   wire [L*(N+1)-1:0] ob_remove;
-  wire [        1:0] ob_expire;
+  wire [      L-1:0] ob_queued;
+  wire [        4:0] ob_expire;
+  wire [        1:0] ob_superseded;
 
   mpf_link_ob #(
       .SEQ_W(SEQ_W)
@@ -198,6 +202,7 @@ module mpf_link (
       .stg_seq       (r_seq_reg),
       .look_hash     (r_hash_reg),
       .look_has      (look_has),
+      .look_queued   (ob_queued),
       .op_valid      (ob_op_valid),
       .op_current    (ob_op_current),
       .op_hash       (ob_op_hash),
@@ -210,7 +215,8 @@ module mpf_link (
       .sel_cons_hash (ob_sel_cons_hash),
       .sel_va        (ob_sel_va),
       .remove        (ob_remove),
-      .expire_count  (ob_expire)
+      .expire_count  (ob_expire),
+      .superseded    (ob_superseded)
   );
 
   // producer test: a valid entry or observations waiting for it
@@ -287,6 +293,8 @@ module mpf_link (
       end
     end
   end
+
+  assign ob_queued = q_push_accept[0] | q_push_accept[1];
 
   // verdicts follow their record into the queue, two cycles after it
   reg [L-1:0] vdest_valid_reg;
@@ -502,6 +510,8 @@ module mpf_link (
           .m_cand_valid        (m_cand_valid[g]),
           .m_cand_va           (m_cand_va[g*VW+:VW]),
           .m_cand_va_ok        (m_cand_va_ok[g]),
+          .m_cand_canon        (m_cand_canon[g]),
+          .m_cand_null         (m_cand_null[g]),
           .m_cand_pf_id        (m_cand_pf_id[g*`MPF_PF_ID_W+:`MPF_PF_ID_W]),
           .m_cand_gen          (m_cand_gen[g*GW+:GW]),
           .m_alloc_valid       (m_alloc_valid[g]),
@@ -600,20 +610,28 @@ module mpf_link (
       .out  (stale_out)
   );
 
-  // the expiry count is registered to keep the buffer's insertion logic off the output
-  reg [1:0] expire_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      expire_reg <= 2'd0;
-    end else begin
-      expire_reg <= ob_expire;
-    end
-  end
+  wire [CW-1:0] expire_out;
+  wire [CW-1:0] superseded_out;
+
+  mpf_link_count u_cnt_expire (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inc  ({3'd0, ob_expire}),
+      .out  (expire_out)
+  );
+
+  mpf_link_count u_cnt_superseded (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inc  ({6'd0, ob_superseded}),
+      .out  (superseded_out)
+  );
 
   reg [`MPF_NUM_CNT*CW-1:0] cnt_inc;
   always @(*) begin
     cnt_inc = {(`MPF_NUM_CNT * CW) {1'b0}};
-    cnt_inc[`MPF_CNT_DROP_OB_EXPIRE*CW+:CW] = {1'b0, expire_reg};
+    cnt_inc[`MPF_CNT_DROP_OB_EXPIRE*CW+:CW] = expire_out;
+    cnt_inc[`MPF_CNT_OB_SUPERSEDED*CW+:CW] = superseded_out;
     cnt_inc[`MPF_CNT_DROP_OB_PURGE*CW+:CW] = purge_out;
     cnt_inc[`MPF_CNT_DROP_LINK_QUEUE*CW+:CW] = {1'b0, queue_drops};
     cnt_inc[`MPF_CNT_OBS_RECOGNIZED*CW+:CW] = recognized_out;
