@@ -540,15 +540,23 @@ limit during the run. Only the ops of a run beyond that call for endings.
 The endings called for must not exceed the sum of ``CHASE_OFFWALK`` and the
 drops that depend on timing or state and that no port ties to one chase:
 ``DROP_CHASE_FULL``, ``DROP_QUEUE_VREAD``, ``DROP_QUEUE_CHASE``,
-``DROP_STALE``, ``DROP_MISSQ``, ``DROP_FILTER``, ``DROP_L2_ERR``,
-``DROP_TIMEOUT``, ``DROP_TLB_STALE``, ``DROP_WITHDRAW``, ``DROP_ORT_FULL``,
-``DROP_CHASE_EVT`` and ``DROP_VBUF_FULL``. These counters do not say which
-chase they belong to, so this part of the check is an aggregate over the
-test. ``DROP_FILTER`` and ``DROP_L2_ERR`` stay in it although the needs of
-their own line are tied above, because a filter drop or an error answer on
-one node also ends a hop chase before the reads of the nodes after it, which
-are needs of later ops. ``DROP_DISABLED`` is not in it, because the model
-knows which links are disabled. Needs still open at a context switch, a TLB
+``DROP_STALE``, ``DROP_MISSQ``, ``DROP_FILTER``, ``DROP_TIMEOUT``,
+``DROP_TLB_STALE``, ``DROP_WITHDRAW``, ``DROP_ORT_FULL``, ``DROP_CHASE_EVT``
+and ``DROP_VBUF_FULL``. These counters do not say which chase they belong
+to, so this part of the check is an aggregate over the test.
+``DROP_FILTER`` stays in it although the filter is tied to needs above,
+because ``kernel_isort`` leaves more endings than the other counters
+explain without it (``known_issues.rst``). ``DROP_L2_ERR`` and
+``DROP_DISABLED`` are not in it: an error answer is tied to the needs of
+its line and word, and to the later hop needs of a producer whose walk it
+hit, and the model knows which links are disabled.
+
+A filter drop or an error answer on one node ends a hop chase before the
+reads of the nodes after it. A hop read need whose line met the filter at
+its op (in the filter window and not in the value buffer, with no read of it
+in the lookback), or that was filtered or errored, marks its producer's
+chase as cut, and the hop needs of that producer from 512 cycles before the
+cut to the end of their window count as filtered. Needs still open at a context switch, a TLB
 flush or a reset are set aside and reported, because the event ends the
 chases they belong to.
 
@@ -1135,6 +1143,12 @@ Tests
        1. At least 54 of the nodes 2 to 59 of each walk are value-read, and
        no node of list A past node 69 is read, so the chase follows the
        producer onto list B.
+   * - ``list_payload``
+     - A 200-node list walked one node every 120 cycles, K limit 1, with a
+       consumer that loads a field 64 bytes into each node, so the other
+       slot's prefetch on every word of a hop chase ahead of its producer
+       lies outside the next read's line. At least 50 hop consumer needs
+       are made, and the chase needs pass.
    * - ``stride_change``
      - An index producer at a stride of 64 bytes for 100 ops, then 192 bytes
        for 100 ops, 60 idle cycles per iteration, K limit 1. From the fourth

@@ -150,6 +150,38 @@ task automatic test_stride_change();
   expect_eq("run-ahead reads at the old stride", on_old, 0);
 endtask
 
+// list walk whose consumer loads a field in the node's second line, so that a hop chase ahead
+// of its producer sends that slot's prefetch on every word
+
+localparam int PayloadNodes = 200;
+localparam int PayloadOffset = 64;
+localparam int PayloadIdle = 120;
+localparam int PayloadMinNeeds = 50;
+
+task automatic test_list_payload();
+  longint unsigned pc = CodeBase + 64'h400;
+  start();
+  configure(CtrlAll, 4, 1);
+  list_build(1, PayloadNodes, 1'b0);
+  foreach (list_node[i]) poke(1, list_node[i] + PayloadOffset, rnd64());
+  push_insn(pc - 4, op_lui(10, 0));
+  foreach (list_node[i]) begin
+    longint unsigned node = list_node[i];
+    longint unsigned next = peek(1, node);
+    push_insn(pc, op_ld(11, 10, PayloadOffset), 2'b00, node + PayloadOffset,
+              peek(1, node + PayloadOffset));
+    push_insn(pc + 4, op_ld(10, 10, 0), 2'b00, node, next);
+    push_insn(pc + 8, op_bne(10, 0));
+    push_idle(PayloadIdle);
+  end
+  wait_retired();
+  check_end();
+  $display("MEASURE %s: hop consumer needs %0d, met before %0d, issued %0d, unmet %0d", test_name,
+           need_total[NeedHopConsumer], need_before[NeedHopConsumer],
+           need_issued[NeedHopConsumer], need_unmet[NeedHopConsumer]);
+  expect_ge("hop consumer needs", need_total[NeedHopConsumer], PayloadMinNeeds);
+endtask
+
 // cyclic-lists trace: value reads must reach the 64- and 1,500-node lists while they are walked
 
 localparam int CyclicWalkSteps = 2500;
@@ -195,7 +227,7 @@ function automatic void trace_chase_finish(string name);
             cyclic_walk_line[4].num() / (timing_mode ? 2 : 16));
 endfunction
 
-string chase_test_names[$] = '{"list_switch", "stride_change"};
+string chase_test_names[$] = '{"list_switch", "stride_change", "list_payload"};
 
 function automatic int chase_test_number(string name);
   foreach (chase_test_names[i]) if (chase_test_names[i] == name) return 300 + i;
@@ -217,5 +249,11 @@ end
 initial begin
   wait (selected == 301);
   test_stride_change();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 302);
+  test_list_payload();
   finish_test();
 end
