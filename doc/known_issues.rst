@@ -283,9 +283,10 @@ Verification
        filter drop the ties miss has not been traced. A
        run may leave as many ops unmet as its K limit less one plus every
        rise of the limit, whether or not K stepped. Consumer needs are made
-       only for slots that predicted the same way for the last 64 ops (hop)
-       or 16 ops (run-ahead), because a chase entry may keep the slots of
-       its allocation. The K step check is made only on runs at a K limit of
+       only for slots that predicted the same way for the last 16 ops,
+       because a chase entry may keep the slots of its allocation. A hop
+       chase older than that whose slots differ would leave needs unmet, and
+       slots that retrain often make few needs (9 in ``list_payload``). The K step check is made only on runs at a K limit of
        8 or more with at least 8 line-crossing ops after a late one.
    * - Observation buffer timing in the model
      - The model runs every link op in its own retire group, before the

@@ -1147,8 +1147,9 @@ Tests
      - A 200-node list walked one node every 120 cycles, K limit 1, with a
        consumer that loads a field 64 bytes into each node, so the other
        slot's prefetch on every word of a hop chase ahead of its producer
-       lies outside the next read's line. At least 50 hop consumer needs
-       are made, and the chase needs pass.
+       lies outside the next read's line. At least 5 hop consumer needs
+       are made, and none is left unmet, because nothing in the test can end
+       a chase without a tie to it.
    * - ``stride_change``
      - An index producer at a stride of 64 bytes for 100 ops, then 192 bytes
        for 100 ops, 60 idle cycles per iteration, K limit 1. From the fourth

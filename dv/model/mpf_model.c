@@ -7,10 +7,9 @@
 #define M48 ((1ull << 48) - 1)
 #define UNSURE_CYCLES 8
 #define HOP_CHAIN_MAX 64
-// A chase entry may apply the slots its producer had when it was allocated, up to 64 reads
-// or 16 instances earlier, so only a slot that has predicted the same way for that long
-// makes consumer needs.
-#define STEADY_HOP_OPS 64
+// A chase entry may apply the slots its producer had when it was allocated, so only a slot
+// that has predicted the same way for the last 16 ops makes consumer needs.
+#define STEADY_HOP_OPS 16
 #define STEADY_RUNAHEAD_OPS 16
 #define OB_ENTRIES 16
 #define OB_INSTANCE_MAX 4

@@ -156,7 +156,7 @@ endtask
 localparam int PayloadNodes = 200;
 localparam int PayloadOffset = 64;
 localparam int PayloadIdle = 120;
-localparam int PayloadMinNeeds = 50;
+localparam int PayloadMinNeeds = 5;
 
 task automatic test_list_payload();
   longint unsigned pc = CodeBase + 64'h400;
@@ -179,7 +179,10 @@ task automatic test_list_payload();
   $display("MEASURE %s: hop consumer needs %0d, met before %0d, issued %0d, unmet %0d", test_name,
            need_total[NeedHopConsumer], need_before[NeedHopConsumer],
            need_issued[NeedHopConsumer], need_unmet[NeedHopConsumer]);
+  // the L2 is always ready and nothing errs, switches or flushes here, so no untied ending can
+  // excuse a hop consumer prefetch
   expect_ge("hop consumer needs", need_total[NeedHopConsumer], PayloadMinNeeds);
+  expect_eq("unmet hop consumer needs", need_unmet[NeedHopConsumer], 0);
 endtask
 
 // cyclic-lists trace: value reads must reach the 64- and 1,500-node lists while they are walked
