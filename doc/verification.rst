@@ -1349,6 +1349,38 @@ trace, 32 tests, with ``TB_SEED`` 7.
        misses fall to 64.9% on colscan and 0.4% on rand_values, and useful
        prefetches to 88.9% on spmv8, with no test failing.
 
+With the checks of this release both deliberate test bugs fail. The K held
+at 1 was run on 14 tests with the testbench of ``b2e3107``, whose K step
+check and floors are unchanged since. The suppressed hop consumer prefetches
+pass the 11 hop kernel, trace and timing tests, because in them the chase
+works behind its producer (every hop consumer need met before or behind, and
+none issued by the unchanged copy either), so ``list_payload`` was written
+for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Deliberate test bug
+     - Failing tests and the check that fails
+   * - Hop consumer prefetches suppressed
+     - ``list_payload``: 8 of its 9 hop consumer needs are left unmet,
+       where the unchanged copy meets all 9 before their op. Seen with the
+       testbench of ``d5d4a32`` and the model of ``c9b8e24``, where the
+       aggregate of 19 counted endings still covered them, so ``c9b8e24``
+       requires no unmet hop consumer need in this test.
+   * - K held at 1
+     - The K step check in ``kernel_spmv``, ``kernel_spmv8``,
+       ``kernel_colscan``, ``kernel_isort``, ``trace_rand_values``,
+       ``trace_index_wrap`` and in ``timing_`` spmv, spmv8, spmv8_rows,
+       colscan, isort, index_wrap and rand_values (for example 8 runs of
+       spmv8 stayed at K of 1 with 4,108 late ops and no chase event
+       lost). The replay floors in ``timing_`` colscan (64.9% covered, 73.1%
+       useful), index_wrap (35.1%, 90.2%), rand_values (0.4% covered),
+       spmv8 (88.9% useful) and spmv8_rows (90.1% useful), and the chase
+       needs in ``timing_spmv8`` (178 endings called for, 38 counted).
+       ``stride_change`` passes, because it runs at a K limit of 1.
+
 Running
 -------
 
