@@ -53,7 +53,12 @@ Sign-off
        has not passed on any.
    * - Mutant equivalence proofs
      - Only ``m14`` is proved equivalent (eqy on ``mpf_link_update``). The
-       waived row ``m24`` rests on the written argument in the table.
+       waived rows ``m24`` and ``m46`` rest on the written argument in the
+       table. For ``m46`` an eqy run on ``mpf_chase``
+       (``dv/mutants/eqy/m46.eqy``, 43,592 partitions, strategy ``sat``)
+       had proved about a quarter of its partitions when the session ended,
+       none failed. The rows drawn before the RTL splits were moved to the
+       new files and have not been rerun since.
    * - Formal depth
      - The recent-line filter proofs are bounded (140 cycles with 2-bit
        lines, 6 cycles at full width). The read-table progress proof and the

@@ -126,7 +126,7 @@ cycle, in the back-to-back replay unless the memory-timing replay is named.
 | RTL line and branch coverage | 90% | 99.1% | `make coverage` |
 | Cover points of the test plan | every point hit | 25 of 25 hit | `make coverage` |
 | Formal proofs | pass, bounded depth stated | 10 proofs pass: link queue, both xlat queues, read-table safety, chase lifetime steps and chase engine bounds unbounded; filter at depths 6 and 140, read-table progress and chase entry ownership at depth 8; and their SVA run in Verilator | `make formal` |
-| Mutants | every drawn fault killed, at most two waived | of 46 rows, 31 live: m44 and m45 (drawn after the RTL splits, 16 of the live rows in control logic) killed, 25 more drawn rows killed in the last full run before the splits and not rerun since, 1 proved equivalent with eqy, 2 waived with their reasons (m46 with its eqy run unfinished); 15 removed because their line is gone or they do not build | `make mutants` |
+| Mutants | every drawn fault killed, at most two waived | of 46 rows, 31 live: m44 and m45 (drawn after the RTL splits, 16 of the live rows in control logic) killed, 26 more drawn rows killed in the last full run before the splits and not rerun since, 1 proved equivalent with eqy, 2 waived with their reasons (m46 with its eqy run unfinished); 15 removed because their line is gone or they do not build | `make mutants` |
 | Timing at 400 MHz, slow corner, before placement, full size | no negative slack | worst -108 ps, TNS -6,581 ps, 743,794 cells, 70 macros, 112,155.6 um2 at `b029f6b`; failing paths in the second link stage and from the link's direct buffer into the xlat notice queue (known issues) | `make synth` |
 | Layout at 2.5 ns, WC and BC | routed, no DRC, no negative slack | not finished: the whole block at the reduced sizes (426,714 cells) was stopped in global placement, and `mpf_xlat` at full size (24,757 cells) passed global route with no overflow, +29.4 ps setup and +22.6 ps hold over both corners, then stayed in detailed route past the session (known issue) | `make pnr`, `make pnr-unit UNIT=xlat` |
 | Netlist simulation | one top-level test, known control outputs after reset from X | 13 top-level tests pass on the reduced-size netlist in Verilator; all six control outputs known and at their reset levels in Icarus | `make gls-test`, `make gls-reset` |
