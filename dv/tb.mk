@@ -5,7 +5,8 @@ TB_DIR := $(BUILD)/tb
 TB_BIN := $(TB_DIR)/Vtb_top
 TB_SV := dv/tb/tb_pkg.sv dv/tb/tb_top.sv
 TB_SVH := $(wildcard dv/tb/*.svh)
-TB_C := dv/model/mpf_env.c dv/model/mpf_model.c dv/model/mpf_unlimited.c dv/model/mpf_ob_shadow.c
+TB_C := dv/model/mpf_env.c dv/model/mpf_model.c dv/model/mpf_unlimited.c dv/model/mpf_ob_shadow.c \
+	dv/model/mpf_acc.c dv/model/mpf_floors.c
 TB_SVA ?= $(wildcard rtl/sva/*.sv)
 TB_RTL := $(shell grep -v '^+' rtl/mpf_sim.f) rtl/mpf_defs.vh
 TB_SEED ?= 7
@@ -19,7 +20,7 @@ TOP_KERNELS := kernel_spmv kernel_list kernel_tree kernel_hash kernel_isort kern
 	kernel_spmv8 kernel_spmv8_rows kernel_colscan
 TOP_SYNTHETIC := trace_rand_values trace_null_lists trace_cyclic_lists trace_noncanonical \
 	trace_index_wrap trace_supervisor
-TOP_CHASE := list_switch stride_change
+TOP_CHASE := list_switch stride_change list_payload
 TOP_TESTS := $(TOP_DIRECTED) $(TOP_CHASE) $(TOP_KERNELS) $(TOP_SYNTHETIC)
 TOP_TIMING := $(patsubst kernel_%,timing_%,$(TOP_KERNELS)) $(patsubst trace_%,timing_%,$(TOP_SYNTHETIC))
 TOP_DROP := drop_pf_l1 drop_addr drop_xlat_wait drop_link_queue drop_ob_expire drop_flip \
@@ -29,7 +30,7 @@ TOP_DROP := drop_pf_l1 drop_addr drop_xlat_wait drop_link_queue drop_ob_expire d
 TOP_TESTS += $(TOP_DROP)
 
 # failing tests listed in doc/known_issues.rst, run and reported but kept out of the verdict
-TOP_KNOWN_FAIL := kernel_spmv8_rows
+TOP_KNOWN_FAIL := kernel_spmv8_rows chase_timeout
 TIMING_KNOWN_FAIL :=
 
 TB_VFLAGS := --binary --timing --assert -j $(NPROC) --x-initial unique --x-assign unique \

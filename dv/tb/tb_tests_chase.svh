@@ -16,6 +16,31 @@ function automatic void timing_measure(string name);
       user_loads_driven == 0 ? 0.0 : 1000.0 * real'(requests) / real'(user_loads_driven));
 endfunction
 
+import "DPI-C" function real mpf_timing_floor(
+  input string trace,
+  input int which
+);
+
+// Regression floors of the timing replay (dv/model/mpf_floors.c). A negative useful floor is
+// not checked, because the trace has no prefetch to be useful.
+function automatic void timing_check_floors(string name);
+  real covered = percent(tm_covered, tm_misses);
+  real useful = percent(fb_l1_sent + fb_l2_sent, issued[`MPF_REQ_PF_L2] + issued[`MPF_REQ_PF_L1]);
+  real covered_floor = mpf_timing_floor(name, 0);
+  real useful_floor = mpf_timing_floor(name, 1);
+  if (covered_floor < 0.0) begin
+    fail($sformatf("no timing floor for trace %s", name));
+    return;
+  end
+  $display(
+      "RESULT %s: covered misses %0.1f%% (floor %0.1f%%), useful prefetches %0.1f%% (floor %0.1f%%)",
+      test_name, covered, covered_floor, useful, useful_floor);
+  if (covered < covered_floor)
+    fail($sformatf("covered misses %0.1f%% under the floor of %0.1f%%", covered, covered_floor));
+  if (useful_floor >= 0.0 && useful < useful_floor)
+    fail($sformatf("useful prefetches %0.1f%% under the floor of %0.1f%%", useful, useful_floor));
+endfunction
+
 task automatic test_timing(string name);
   string path;
   int lines;
@@ -33,6 +58,7 @@ task automatic test_timing(string name);
   watchdog_limit = 20000;
   check_end(1'b0);
   timing_measure(name);
+  timing_check_floors(name);
   trace_chase_finish(name);
 endtask
 
@@ -124,6 +150,41 @@ task automatic test_stride_change();
   expect_eq("run-ahead reads at the old stride", on_old, 0);
 endtask
 
+// list walk whose consumer loads a field in the node's second line, so that a hop chase ahead
+// of its producer sends that slot's prefetch on every word
+
+localparam int PayloadNodes = 200;
+localparam int PayloadOffset = 64;
+localparam int PayloadIdle = 120;
+localparam int PayloadMinNeeds = 5;
+
+task automatic test_list_payload();
+  longint unsigned pc = CodeBase + 64'h400;
+  start();
+  configure(CtrlAll, 4, 1);
+  list_build(1, PayloadNodes, 1'b0);
+  foreach (list_node[i]) poke(1, list_node[i] + PayloadOffset, rnd64());
+  push_insn(pc - 4, op_lui(10, 0));
+  foreach (list_node[i]) begin
+    longint unsigned node = list_node[i];
+    longint unsigned next = peek(1, node);
+    push_insn(pc, op_ld(11, 10, PayloadOffset), 2'b00, node + PayloadOffset,
+              peek(1, node + PayloadOffset));
+    push_insn(pc + 4, op_ld(10, 10, 0), 2'b00, node, next);
+    push_insn(pc + 8, op_bne(10, 0));
+    push_idle(PayloadIdle);
+  end
+  wait_retired();
+  check_end();
+  $display("MEASURE %s: hop consumer needs %0d, met before %0d, issued %0d, unmet %0d", test_name,
+           need_total[NeedHopConsumer], need_before[NeedHopConsumer],
+           need_issued[NeedHopConsumer], need_unmet[NeedHopConsumer]);
+  // the L2 is always ready and nothing errs, switches or flushes here, so no untied ending can
+  // excuse a hop consumer prefetch
+  expect_ge("hop consumer needs", need_total[NeedHopConsumer], PayloadMinNeeds);
+  expect_eq("unmet hop consumer needs", need_unmet[NeedHopConsumer], 0);
+endtask
+
 // cyclic-lists trace: value reads must reach the 64- and 1,500-node lists while they are walked
 
 localparam int CyclicWalkSteps = 2500;
@@ -169,7 +230,7 @@ function automatic void trace_chase_finish(string name);
             cyclic_walk_line[4].num() / (timing_mode ? 2 : 16));
 endfunction
 
-string chase_test_names[$] = '{"list_switch", "stride_change"};
+string chase_test_names[$] = '{"list_switch", "stride_change", "list_payload"};
 
 function automatic int chase_test_number(string name);
   foreach (chase_test_names[i]) if (chase_test_names[i] == name) return 300 + i;
@@ -191,5 +252,11 @@ end
 initial begin
   wait (selected == 301);
   test_stride_change();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 302);
+  test_list_payload();
   finish_test();
 end
