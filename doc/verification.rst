@@ -1364,11 +1364,10 @@ for them.
    * - Deliberate test bug
      - Failing tests and the check that fails
    * - Hop consumer prefetches suppressed
-     - ``list_payload``: 8 of its 9 hop consumer needs are left unmet,
-       where the unchanged copy meets all 9 before their op. Seen with the
-       testbench of ``d5d4a32`` and the model of ``c9b8e24``, where the
-       aggregate of 19 counted endings still covered them, so ``c9b8e24``
-       requires no unmet hop consumer need in this test.
+     - ``list_payload``: "unmet hop consumer needs: seen 8, expected 0".
+       The unchanged copy meets all 9 of its needs before their op and
+       passes. The aggregate of counted endings (8 called for, 19 counted)
+       alone would not have failed it.
    * - K held at 1
      - The K step check in ``kernel_spmv``, ``kernel_spmv8``,
        ``kernel_colscan``, ``kernel_isort``, ``trace_rand_values``,
