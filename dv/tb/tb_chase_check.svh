@@ -250,7 +250,8 @@ endfunction
 function automatic void need_error_answer(longint line);
   line_note(LineErrored, line);
   foreach (walk_lines[producer])
-  foreach (walk_lines[producer][i]) if (walk_lines[producer][i] == line) hop_cut_note(producer, cycle);
+  foreach (walk_lines[producer][i])
+  if (walk_lines[producer][i] == line) hop_cut_note(producer, cycle);
   vread_open.delete(line);
 endfunction
 
@@ -342,7 +343,8 @@ endfunction
 
 function automatic bit hop_cut_within(int producer, longint from, longint to);
   if (!hop_cut.exists(producer)) return 1'b0;
-  foreach (hop_cut[producer][i]) if (hop_cut[producer][i] >= from && hop_cut[producer][i] <= to) return 1'b1;
+  foreach (hop_cut[producer][i])
+  if (hop_cut[producer][i] >= from && hop_cut[producer][i] <= to) return 1'b1;
   return 1'b0;
 endfunction
 
@@ -460,7 +462,8 @@ endfunction
 // Run-ahead ops of each run, for the step check: whether the read of the op's own instance
 // was sent before the previous op retired, which only K of 2 or more allows, and whether the
 // op retired while that read was still at the L2.
-function automatic void runahead_note(longint run, longint unsigned va, longint stride, int k_limit);
+function automatic void runahead_note(longint run, longint unsigned va, longint stride,
+                                      int k_limit);
   runahead_op_t entry;
   late_probe_t probe;
   longint line = physical_line(va - longint'(stride));
@@ -469,9 +472,8 @@ function automatic void runahead_note(longint run, longint unsigned va, longint 
   entry.k_limit = k_limit;
   entry.late = 1'b0;
   entry.boundary = run_last_at.exists(run) && run_last_line[run] != line;
-  entry.ahead = entry.boundary && need_last_read.exists(line) &&
-      need_last_read[line] <= run_last_at[run] + 2 &&
-      need_last_read[line] >= run_last_at[run] - NeedLookback;
+  entry.ahead = entry.boundary && need_last_read.exists(line) && need_last_read[line] <=
+      run_last_at[run] + 2 && need_last_read[line] >= run_last_at[run] - NeedLookback;
   run_ops[run].push_back(entry);
   run_last_at[run] = cycle;
   run_last_line[run] = line;
@@ -485,8 +487,10 @@ endfunction
 function automatic void late_resolve(bit all);
   while (late_probes.size() > 0 && (all || late_probes[0].at + LateAfter < cycle)) begin
     late_probe_t probe = late_probes.pop_front();
-    if (vread_open.exists(probe.line) && vread_open[probe.line] >= probe.at - LateBefore &&
-        vread_open[probe.line] <= probe.at + LateAfter)
+    if (vread_open.exists(
+            probe.line
+        ) && vread_open[probe.line] >= probe.at - LateBefore &&
+            vread_open[probe.line] <= probe.at + LateAfter)
       run_ops[probe.run][probe.index].late = 1'b1;
   end
 endfunction
@@ -518,7 +522,8 @@ function automatic void need_collect();
       end
     end
     if (kind == NeedRunaheadRead)
-      runahead_note(mpf_model_chase_info(1), va, mpf_model_chase_info(3), int'(mpf_model_chase_info(4)));
+      runahead_note(mpf_model_chase_info(1), va, mpf_model_chase_info(3), int'(mpf_model_chase_info(
+                    4)));
     if (verbose)
       $display(
           "NEED @%0d %s va 0x%0h line 0x%0h pf_id 0x%03h producer %0d",
@@ -527,10 +532,17 @@ function automatic void need_collect();
           va,
           line,
           pf_id,
-          mpf_model_chase_info(0)
+          mpf_model_chase_info(
+              0
+          )
       );
-    if (kind == NeedHopRead && line >= 0 && need_seen(kind, line, pf_id) < cycle - NeedLookback &&
-        line_in_filter(line) && !line_in_buffer(line))
+    if (kind == NeedHopRead && line >= 0 && need_seen(
+            kind, line, pf_id
+        ) < cycle - NeedLookback && line_in_filter(
+            line
+        ) && !line_in_buffer(
+            line
+        ))
       hop_cut_note(pf_id, cycle);
     if (line < 0 || need_met_before(kind, line, pf_id)) begin
       need_before[kind]++;
@@ -544,7 +556,8 @@ function automatic void need_collect();
     need.source_filtered = line_in_filter(need.source_line) && !line_in_buffer(need.source_line);
     need.va = va;
     need.op = mpf_model_chase_op();
-    need.run = kind == NeedRunaheadRead || kind == NeedRunaheadConsumer ? mpf_model_chase_info(1) : -1;
+    need.run = kind == NeedRunaheadRead || kind == NeedRunaheadConsumer ? mpf_model_chase_info(1) :
+        -1;
     need.start = cycle;
     need.deadline = cycle + (need_consumer(kind) ? NeedConsumerWindow : NeedReadWindow);
     if (!op_open.exists(need.op)) begin

@@ -168,8 +168,8 @@ task automatic test_list_payload();
   foreach (list_node[i]) begin
     longint unsigned node = list_node[i];
     longint unsigned next = peek(1, node);
-    push_insn(pc, op_ld(11, 10, PayloadOffset), 2'b00, node + PayloadOffset,
-              peek(1, node + PayloadOffset));
+    push_insn(pc, op_ld(11, 10, PayloadOffset), 2'b00, node + PayloadOffset, peek(
+              1, node + PayloadOffset));
     push_insn(pc + 4, op_ld(10, 10, 0), 2'b00, node, next);
     push_insn(pc + 8, op_bne(10, 0));
     push_idle(PayloadIdle);
@@ -177,8 +177,8 @@ task automatic test_list_payload();
   wait_retired();
   check_end();
   $display("MEASURE %s: hop consumer needs %0d, met before %0d, issued %0d, unmet %0d", test_name,
-           need_total[NeedHopConsumer], need_before[NeedHopConsumer],
-           need_issued[NeedHopConsumer], need_unmet[NeedHopConsumer]);
+           need_total[NeedHopConsumer], need_before[NeedHopConsumer], need_issued[NeedHopConsumer],
+           need_unmet[NeedHopConsumer]);
   // the L2 is always ready and nothing errs, switches or flushes here, so no untied ending can
   // excuse a hop consumer prefetch
   expect_ge("hop consumer needs", need_total[NeedHopConsumer], PayloadMinNeeds);

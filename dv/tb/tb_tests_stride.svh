@@ -78,8 +78,8 @@ task automatic check_stride_pcs(string kernel, int minimum);
     if (ok) covered++;
     $display(
         "RESULT %s: pc 0x%0h records %0d confident %0d, stride expected %0d issued %0d duplicate %0d (%0d more allowed), run-ahead %0d own link prefetches %0d, lines requested ahead %0d%s",
-        test_name, pc, records, confident, expected, matched, duplicate, allowed, runahead, own_link,
-        ahead, ok ? "" : ", not covered");
+        test_name, pc, records, confident, expected, matched, duplicate, allowed, runahead,
+        own_link, ahead, ok ? "" : ", not covered");
     if (!ok)
       fail($sformatf(
            "strided load pc 0x%0h: %0d stride prefetches expected, %0d issued, %0d duplicates, %0d unexplained (other drops %0d)%s",
