@@ -99,6 +99,20 @@ Design
        by a data-dependent compare, so the chase is ended off its walk at
        about every second level. This cause was found by reading the rules,
        not by a probe.
+   * - Dense stride kernel in the memory-timing replay
+     - ``make test-timing-stride`` covers 36.6% of demand L1 misses before
+       and after the short-stride rule. A probe run (scratch copy, not
+       kept) found every uncovered miss of the row-order loop (1,533 of
+       1,537) and of the 40-byte record loop (2,555 of 2,560) late: the
+       replay's 192-entry window issues their loads about 4 and 31 lines
+       ahead of the record that reaches the stride table, while the test
+       runs at the reset ``LIMITS.D`` of 4, which the accuracy monitor
+       lowers to 1 during the record loop. The largest ``D`` (16) cannot
+       reach 31 lines. Nearly all covered misses are in the column loop
+       (stride 1,024 bytes), and 4,076 of them were requested while the
+       previous column retired, so the share overstates timely coverage.
+       With ``LIMITS.D`` set to 8 the row loop is covered (1,138 of 1,537)
+       and useful prefetches rise from 67.2% to 87.3%.
    * - Stride table area
      - The table is held in flops with two read and two write ports, so that
        every record trains without a drop. ``mpf_stride`` has 261,142 cells
