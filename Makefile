@@ -29,11 +29,13 @@ lint: lint-verilator lint-slang lint-format
 lint-verilator:
 	verilator --lint-only -Wall -f $(SIM_F) --top-module mpf_top
 	verilator --lint-only -Wall -f $(SYN_F) -f $(MODELS_F) --top-module mpf_top
+	verilator --lint-only -Wall -f $(SYN_F) -f $(MODELS_F) +define+MPF_LAYOUT --top-module mpf_top
 	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL -f $(SIM_F) -f $(SVA_F) --top-module mpf_top
 
 lint-slang:
 	slang -f $(SIM_F) --top mpf_top
 	slang -f $(SYN_F) -f $(MODELS_F) --top mpf_top
+	slang -f $(SYN_F) -f $(MODELS_F) -D MPF_LAYOUT --top mpf_top
 	slang -f $(SIM_F) -f $(SVA_F) --top mpf_top
 
 lint-format:

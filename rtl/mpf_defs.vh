@@ -2,7 +2,12 @@
 `define MPF_DEFS_VH
 
 // storage
-// MPF_SMALL selects the reduced table sizes of the layout and the proofs
+// MPF_SMALL selects the reduced table sizes of the proofs and the netlist tests.
+// MPF_LAYOUT selects those of the unit layouts, which are the MPF_SMALL sizes
+// except for a link table large enough to be built from macros.
+`ifdef MPF_LAYOUT
+`define MPF_SMALL
+`endif
 `define MPF_RAM_FLOP_MAX_BITS 4096
 
 // retire group
@@ -51,7 +56,17 @@
 `define MPF_K_W 5
 `define MPF_K_MAX 16
 `define MPF_OB_ENTRIES 16
-`ifdef MPF_SMALL
+`ifdef MPF_LAYOUT
+`define MPF_LINK_ENTRIES 128
+`define MPF_LINK_BANK_ENTRIES 64
+`define MPF_LINK_IDX_W 7
+`define MPF_LINK_BANK_IDX_W 6
+`define MPF_LINK_TAG_W 9
+`define MPF_LINK_QUEUE_DEPTH 8
+`define MPF_LINK_QUEUE_PTR_W 3
+`define MPF_CSEL_ENTRIES 32
+`define MPF_CSEL_IDX_W 5
+`elsif MPF_SMALL
 `define MPF_LINK_ENTRIES 8
 `define MPF_LINK_BANK_ENTRIES 4
 `define MPF_LINK_IDX_W 3

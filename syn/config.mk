@@ -9,9 +9,12 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 # and the models in rtl/asap7 are not, so the macros stay black boxes
 export VERILOG_FILES = $(sort $(wildcard $(MPF_ROOT)/rtl/mpf_*.v))
 export VERILOG_INCLUDE_DIRS = $(MPF_ROOT)/rtl
-# SMALL=1 selects the reduced table sizes of rtl/mpf_defs.vh
+# SMALL=1 selects the MPF_SMALL table sizes of rtl/mpf_defs.vh, LAYOUT=1 the
+# MPF_LAYOUT sizes of the reduced unit layouts
 SMALL ?= 0
-export VERILOG_DEFINES = -DMPF_ASAP7 $(if $(filter 1,$(SMALL)),-DMPF_SMALL)
+LAYOUT ?= 0
+export VERILOG_DEFINES = -DMPF_ASAP7 $(if $(filter 1,$(SMALL)),-DMPF_SMALL) \
+	$(if $(filter 1,$(LAYOUT)),-DMPF_LAYOUT)
 export SDC_FILE = $(MPF_ROOT)/syn/constraints.sdc
 
 # synthesis
@@ -45,6 +48,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# detailed route
+# a violation report after every iteration, so that a run that stalls shows
+# which layers and places hold its violations
+export DETAILED_ROUTE_ARGS = -droute_end_iter 64 -verbose 1 -drc_report_iter_step 1
 
 # per-corner slacks and unrouted nets for make pnr-check
 export POST_FINAL_REPORT_TCL = $(MPF_ROOT)/syn/pnr_corners.tcl

@@ -42,10 +42,10 @@ def minutes(text):
     return total / 60
 
 
-def check(work, design):
-    logs = work / "logs/asap7" / design / "base"
-    reports = work / "reports/asap7" / design / "base"
-    results = work / "results/asap7" / design / "base"
+def check(work, design, variant):
+    logs = work / "logs/asap7" / design / variant
+    reports = work / "reports/asap7" / design / variant
+    results = work / "results/asap7" / design / variant
     figures = {}
 
     # clock
@@ -122,24 +122,25 @@ def check(work, design):
 
 
 def main():
-    if len(sys.argv) != 3:
-        print("usage: pnr_check.py <work home> <design>")
+    if len(sys.argv) not in (3, 4):
+        print("usage: pnr_check.py <work home> <design> [flow variant]")
         return 2
     work = Path(sys.argv[1])
     design = sys.argv[2]
+    variant = sys.argv[3] if len(sys.argv) == 4 else "base"
     try:
-        figures, failures = check(work, design)
+        figures, failures = check(work, design, variant)
     except (Missing, ValueError, json.JSONDecodeError) as error:
-        print(f"{design}: FAIL, {error}")
+        print(f"{design} ({variant}): FAIL, {error}")
         return 1
 
     for name, value in figures.items():
         text = f"{value:,}" if isinstance(value, int) else f"{value:,.2f}"
         print(f"{name:32} {text:>14}")
     if failures:
-        print(f"{design}: FAIL, " + ", ".join(failures))
+        print(f"{design} ({variant}): FAIL, " + ", ".join(failures))
         return 1
-    print(f"{design}: PASS")
+    print(f"{design} ({variant}): PASS")
     return 0
 
 

@@ -4,7 +4,7 @@ SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD)
 UNIT_TOP = mpf_$(patsubst mpf_%,%,$(UNIT))
 
-.PHONY: synth synth-unit pnr pnr-unit pnr-check
+.PHONY: synth synth-unit pnr pnr-unit pnr-layout pnr-check
 
 # synthesis, then setup timing of the netlist at the slow corner
 define syn_run
@@ -25,24 +25,47 @@ synth-unit:
 	$(call syn_run,$(UNIT_TOP))
 
 # layout
-# make pnr lays out the whole block at the reduced sizes, make pnr-unit one unit at full size
-PNR_SMALL ?= 1
+# make pnr lays out every unit in turn, make pnr-unit one unit, each at its
+# size below (PNR_SIZE overrides) and in its own flow variant folder
 PNR_WORK = $(SYN_BUILD)/pnr
 PNR_CORES ?= 4
 PNR_FLOW = $(SYN_FLOW) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
+PNR_UNITS = regs link chase req dep stride xlat acc
+
+# full size below about 40,000 cells, the MPF_LAYOUT sizes of rtl/mpf_defs.vh above
+PNR_SIZE_dep = reduced
+PNR_SIZE_stride = reduced
+PNR_SIZE_link = reduced
+PNR_SIZE_chase = reduced
+PNR_SIZE_xlat = full
+PNR_SIZE_req = reduced
+PNR_SIZE_acc = full
+PNR_SIZE_regs = full
+
+pnr_size = $(or $(PNR_SIZE),$(PNR_SIZE_$(1)))
+PNR_CHECK_UNIT = $(patsubst mpf_%,%,$(PNR_TOP))
 
 pnr:
-	mkdir -p $(PNR_WORK)
-	$(PNR_FLOW) DESIGN_NAME=mpf_top SMALL=$(PNR_SMALL) finish
-	$(MAKE) --no-print-directory pnr-check
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+		$(MAKE) --no-print-directory pnr-layout UNIT=$$unit || status=1; \
+	done; \
+	for unit in $(PNR_UNITS); do \
+		$(MAKE) --no-print-directory pnr-check PNR_TOP=mpf_$$unit || status=1; \
+	done; \
+	exit $$status
 
 pnr-unit:
-	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=<xlat|acc|regs>"; exit 1; }
-	mkdir -p $(PNR_WORK)
-	$(PNR_FLOW) DESIGN_NAME=$(UNIT_TOP) SMALL=0 finish
+	@test -n "$(filter $(patsubst mpf_%,%,$(UNIT)),$(SYN_UNITS))" || { echo "usage: make pnr-unit UNIT=<$(SYN_UNITS)> [PNR_SIZE=full|reduced]"; exit 1; }
+	$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT)
 	$(MAKE) --no-print-directory pnr-check PNR_TOP=$(UNIT_TOP)
 
-PNR_TOP ?= mpf_top
+pnr-layout:
+	@test -n "$(filter full reduced,$(call pnr_size,$(patsubst mpf_%,%,$(UNIT))))" || { echo "pnr: no size for $(UNIT)"; exit 1; }
+	mkdir -p $(PNR_WORK)
+	$(PNR_FLOW) DESIGN_NAME=$(UNIT_TOP) FLOW_VARIANT=$(call pnr_size,$(patsubst mpf_%,%,$(UNIT))) \
+		LAYOUT=$(if $(filter reduced,$(call pnr_size,$(patsubst mpf_%,%,$(UNIT)))),1,0) finish
 
 pnr-check:
-	python3 syn/pnr_check.py $(PNR_WORK) $(PNR_TOP)
+	@test -n "$(filter $(PNR_CHECK_UNIT),$(SYN_UNITS))" || { echo "usage: make pnr-check PNR_TOP=mpf_<$(SYN_UNITS)> [PNR_SIZE=full|reduced]"; exit 1; }
+	python3 syn/pnr_check.py $(PNR_WORK) $(PNR_TOP) $(call pnr_size,$(PNR_CHECK_UNIT))
