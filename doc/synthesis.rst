@@ -26,21 +26,24 @@ Flow
        without ``mpf_``). The report goes to
        ``build/syn/mpf_<unit>_timing.txt``.
    * - ``make pnr``
-     - Lays out ``mpf_top`` at the reduced sizes (`Reduced configuration`_)
-       through route and the flow's final report, then runs
-       ``make pnr-check``. ``PNR_SMALL=0`` selects the full sizes.
+     - Lays out the eight units of ``mpf_top`` one after another, each at its
+       size in `Layout`_, through route and the flow's final report, then
+       runs ``make pnr-check`` on each. A unit whose layout fails does not
+       stop the others, and the target fails at the end.
    * - ``make pnr-unit UNIT=<unit>``
-     - Lays out one unit at its full size in the same way, for the units
-       under 40,000 cells (``xlat``, ``acc`` and ``regs``).
-   * - ``make pnr-check``
-     - Reads the reports of the last layout of ``PNR_TOP`` (``mpf_top``
-       unless given) and prints its figures and verdict (`Layout`_).
+     - Lays out one unit at its size in `Layout`_, or at the size given by
+       ``PNR_SIZE=full`` or ``PNR_SIZE=reduced``, then runs
+       ``make pnr-check`` on it.
+   * - ``make pnr-check PNR_TOP=mpf_<unit>``
+     - Reads the reports of the last layout of that unit at its size (or
+       ``PNR_SIZE``) and prints its figures and verdict (`Layout`_).
 
 Synthesis reads every ``rtl/mpf_*.v`` with the slang front end and
-``MPF_ASAP7`` defined, and also ``MPF_SMALL`` when the make variable
-``SMALL`` is 1. ``SYNTH_ARGS = -noabc`` leaves technology mapping to
-the flow's own ABC pass, and ``ADDER_MAP_FILE`` is empty so that ABC maps
-adders instead of the platform's full-adder chains.
+``MPF_ASAP7`` defined. The make variable ``SMALL=1`` adds ``MPF_SMALL`` and
+``LAYOUT=1`` adds ``MPF_LAYOUT`` (`Reduced configuration`_).
+``SYNTH_ARGS = -noabc`` leaves technology mapping to the flow's own ABC pass,
+and ``ADDER_MAP_FILE`` is empty so that ABC maps adders instead of the
+platform's full-adder chains.
 
 ``SYNTH_HIERARCHICAL = 1`` keeps the module hierarchy through mapping, so ABC
 maps one module at a time. Flattened, the block is a single network of about
@@ -334,88 +337,176 @@ an estimated miss to -81 ps but did not close.
 Reduced configuration
 ---------------------
 
-At full size the block has 616,123 cells, too many for the stock flow to lay
-out in one session. The define ``MPF_SMALL`` in ``rtl/mpf_defs.vh`` shrinks
-the tables listed below and leaves every other define alone. The ports of
-``mpf_top`` and their delays are therefore those of the full block, and a
-layout at the reduced sizes times the same interface. The link and stride
-tags widen as their indexes narrow, so that index and tag together cover the
-same hash bits at both sizes.
+Two defines in ``rtl/mpf_defs.vh`` shrink the tables listed below and leave
+every other define alone, so the ports of each unit keep their full widths
+except for the fields that carry a table index. ``MPF_SMALL`` sets the sizes
+of the formal proofs and of the netlist tests (``make gls-synth``,
+``verification.rst``). ``MPF_LAYOUT`` sets the sizes of the reduced unit
+layouts. It defines ``MPF_SMALL`` and differs from it only in the link
+table, which keeps 64 entries per bank. At 4 entries of 957 bits a bank is
+3,828 bits, under the 4,096-bit limit of the RAM wrapper, and would be built
+from flops. At 64 entries it is built from 15 ``fakeregfile_64x64`` macros,
+30 in the unit, so that macro placement, the halos, the macro power grid
+and the macro pin access are laid out on the unit that carries the macros
+at full size. The 64x64 tile has the width and the 64-bit data pins of the
+128x64 tile of the full-size table.
+
+The link sizes are kept out of ``MPF_SMALL`` on purpose. ``make gls-synth``
+synthesizes ``mpf_top`` with ``MPF_SMALL`` and fails on a netlist that
+contains a RAM macro, and the 13 tests of ``make gls-test`` were chosen as
+those whose working set fits the ``MPF_SMALL`` tables. The proofs of
+``make formal`` do not read the link table sizes, and stay as they were.
+
+The chase payload is 16 words of 208 bits (3,328 bits) at the reduced size,
+also under the limit, and the wrapper's smallest tile holds 32 words, so the
+reduced ``mpf_chase`` holds its payload in flops and has no macro. The link
+and stride tags widen as their indexes narrow, so that index and tag
+together cover the same hash bits at every size.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 40 20 20 20
 
    * - Define
      - Full
-     - Reduced
+     - ``MPF_SMALL``
+     - ``MPF_LAYOUT``
    * - ``MPF_LINK_ENTRIES``
      - 512
      - 8
+     - 128
    * - ``MPF_LINK_BANK_ENTRIES``
      - 256
      - 4
+     - 64
    * - ``MPF_LINK_IDX_W``
      - 9
      - 3
+     - 7
    * - ``MPF_LINK_BANK_IDX_W``
      - 8
      - 2
+     - 6
    * - ``MPF_LINK_TAG_W``
      - 7
      - 13
+     - 9
    * - ``MPF_LINK_QUEUE_DEPTH``
      - 32
+     - 8
      - 8
    * - ``MPF_LINK_QUEUE_PTR_W``
      - 5
      - 3
+     - 3
    * - ``MPF_CSEL_ENTRIES``
      - 256
+     - 32
      - 32
    * - ``MPF_CSEL_IDX_W``
      - 8
      - 5
+     - 5
    * - ``MPF_STRIDE_SETS``
      - 64
+     - 4
      - 4
    * - ``MPF_STRIDE_SET_W``
      - 6
      - 2
+     - 2
    * - ``MPF_STRIDE_TAG_W``
      - 10
+     - 14
      - 14
    * - ``MPF_CHASE_ENTRIES``
      - 32
      - 16
+     - 16
    * - ``MPF_CHASE_IDX_W``
      - 5
+     - 4
      - 4
    * - ``MPF_UTLB_ENTRIES``
      - 16
      - 4
+     - 4
    * - ``MPF_FILTER_ENTRIES``
      - 64
+     - 16
      - 16
    * - ``MPF_FILTER_IDX_W``
      - 6
      - 4
+     - 4
    * - ``MPF_ACC_ENTRIES``
      - 64
+     - 16
      - 16
 
 Layout
 ------
 
-``make pnr`` runs the stock flow on the whole ``mpf_top`` at the reduced
-sizes, with ``SMALL=1``, the same ``syn/config.mk`` and
-``syn/constraints.sdc`` as synthesis, and four threads (``NUM_CORES``). It
-goes through floorplan, placement, clock tree synthesis, global and detailed
-route and the flow's final report, and writes under ``build/syn/pnr/``.
+The whole block is far above the 40,000 cells that the stock flow can route
+in a session on the build machine (about 30,000 cells an hour with four
+threads), so it is laid out unit by unit. Each of the eight units of
+``mpf_top`` is a separate run of the stock flow with the same
+``syn/config.mk`` and ``syn/constraints.sdc`` and four threads
+(``PNR_CORES``, passed as ``NUM_CORES``). A unit under about 40,000 cells
+is laid out at full size and a larger one at the ``MPF_LAYOUT`` sizes
+(``LAYOUT=1``), as the table in ``syn/syn.mk`` sets. Every run goes through
+floorplan, placement, clock tree synthesis, global and detailed route and
+the flow's final report, and writes under
+``build/syn/pnr/{logs,reports,results}/asap7/mpf_<unit>/<size>/``, so that
+no run overwrites another.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 20 35
+
+   * - Unit
+     - Cells at full size (`Results`_)
+     - Layout size
+     - Macros in the layout
+   * - ``mpf_dep``
+     - 50,036
+     - reduced
+     - none
+   * - ``mpf_stride``
+     - 261,142
+     - reduced
+     - none
+   * - ``mpf_link``
+     - 215,814
+     - reduced
+     - 30 ``fakeregfile_64x64``
+   * - ``mpf_chase``
+     - 100,206
+     - reduced
+     - none (payload in flops)
+   * - ``mpf_xlat``
+     - 19,206
+     - full
+     - none
+   * - ``mpf_req``
+     - 46,922
+     - reduced
+     - none
+   * - ``mpf_acc``
+     - 26,360
+     - full
+     - none
+   * - ``mpf_regs``
+     - 12,586
+     - full
+     - none
+
 Synthesis keeps the module hierarchy as in ``make synth``, and OpenROAD
 links the netlist flat. The floorplan uses 40% core utilization, a square
 core with a 2 um margin, a placement density of 0.55 and a 2 um halo around
-each macro.
+each macro. The detailed router writes a violation report after every
+iteration (``5_route_drc.rpt-<iteration>``), so that a run that stops
+converging shows which layers and places hold its violations.
 
 The final report extracts parasitics from the routed layout and times the
 slow (WC) and fast (BC) corners together with the minimum and maximum port

@@ -97,8 +97,8 @@ make lint elab test coverage formal mutants
 | `make formal` | SymbiYosys proofs of the queues, the recent-line filter, the read table and the chain tracker, and their SVA run in Verilator |
 | `make mutants` | Deliberate one-line RTL faults (test bugs applied to copies) run against their tests |
 | `make synth`, `make synth-unit UNIT=<unit>` | Synthesis with the module hierarchy kept and slow-corner timing on ASAP7 (outside CI, about two hours for `mpf_top`) |
-| `make pnr` | The stock OpenROAD flow on the whole block at the reduced sizes of `MPF_SMALL` (`doc/synthesis.rst`, Reduced configuration), because the full block is far above 40,000 cells (outside CI) |
-| `make pnr-unit UNIT=<unit>`, `make pnr-check` | Layout of one unit at full size, and the figures and verdict of the last layout |
+| `make pnr` | The stock OpenROAD flow on each of the eight units in turn, because the whole block is far above the 40,000 cells a layout run can take: `xlat`, `acc` and `regs` at full size, and `dep`, `stride`, `link`, `chase` and `req` at the reduced sizes of `MPF_LAYOUT` (`doc/synthesis.rst`, Layout), then `make pnr-check` on each (outside CI) |
+| `make pnr-unit UNIT=<unit>`, `make pnr-check PNR_TOP=mpf_<unit>` | Layout of one unit at its size (`PNR_SIZE=full` or `reduced` overrides), and the figures and verdict of its last layout |
 | `make gls-synth`, `make gls-test`, `make gls-reset` | Reduced-size netlist, top-level tests on it in Verilator, and reset from X in Icarus (outside CI, `doc/verification.rst`) |
 
 The kernels are built with `gcc-riscv64-unknown-elf`. Spike is not packaged
