@@ -4,7 +4,7 @@ SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_BUILD)
 UNIT_TOP = mpf_$(patsubst mpf_%,%,$(UNIT))
 
-.PHONY: synth synth-unit pnr pnr-unit pnr-layout pnr-check
+.PHONY: synth synth-unit pnr pnr-unit pnr-layout pnr-synth pnr-check
 
 # synthesis, then setup timing of the netlist at the slow corner
 define syn_run
@@ -60,11 +60,23 @@ pnr-unit:
 	$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT)
 	$(MAKE) --no-print-directory pnr-check PNR_TOP=$(UNIT_TOP)
 
+PNR_UNIT = $(patsubst mpf_%,%,$(UNIT))
+PNR_UNIT_SIZE = $(call pnr_size,$(PNR_UNIT))
+PNR_UNIT_FLOW = $(PNR_FLOW) DESIGN_NAME=$(UNIT_TOP) FLOW_VARIANT=$(PNR_UNIT_SIZE) \
+	LAYOUT=$(if $(filter reduced,$(PNR_UNIT_SIZE)),1,0)
+
 pnr-layout:
-	@test -n "$(filter full reduced,$(call pnr_size,$(patsubst mpf_%,%,$(UNIT))))" || { echo "pnr: no size for $(UNIT)"; exit 1; }
+	@test -n "$(filter full reduced,$(PNR_UNIT_SIZE))" || { echo "pnr: no size for $(UNIT)"; exit 1; }
 	mkdir -p $(PNR_WORK)
-	$(PNR_FLOW) DESIGN_NAME=$(UNIT_TOP) FLOW_VARIANT=$(call pnr_size,$(patsubst mpf_%,%,$(UNIT))) \
-		LAYOUT=$(if $(filter reduced,$(call pnr_size,$(patsubst mpf_%,%,$(UNIT)))),1,0) finish
+	$(PNR_UNIT_FLOW) finish
+
+# the synthesis step of a layout alone, for the cell count at the layout size
+pnr-synth:
+	@test -n "$(filter full reduced,$(PNR_UNIT_SIZE))" || { echo "usage: make pnr-synth UNIT=<$(SYN_UNITS)> [PNR_SIZE=full|reduced]"; exit 1; }
+	mkdir -p $(PNR_WORK)
+	$(PNR_UNIT_FLOW) synth
+	@sed -n '/=== design hierarchy ===/,$$p' $(PNR_WORK)/reports/asap7/$(UNIT_TOP)/$(PNR_UNIT_SIZE)/synth_stat.txt \
+		| grep -E "cells$$|fakeregfile|Chip area"
 
 pnr-check:
 	@test -n "$(filter $(PNR_CHECK_UNIT),$(SYN_UNITS))" || { echo "usage: make pnr-check PNR_TOP=mpf_<$(SYN_UNITS)> [PNR_SIZE=full|reduced]"; exit 1; }
