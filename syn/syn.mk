@@ -75,7 +75,8 @@ pnr-synth:
 	@test -n "$(filter full reduced,$(PNR_UNIT_SIZE))" || { echo "usage: make pnr-synth UNIT=<$(SYN_UNITS)> [PNR_SIZE=full|reduced]"; exit 1; }
 	mkdir -p $(PNR_WORK)
 	$(PNR_UNIT_FLOW) synth
-	@sed -n '/=== design hierarchy ===/,$$p' $(PNR_WORK)/reports/asap7/$(UNIT_TOP)/$(PNR_UNIT_SIZE)/synth_stat.txt \
+	@stat=$(PNR_WORK)/reports/asap7/$(UNIT_TOP)/$(PNR_UNIT_SIZE)/synth_stat.txt; \
+	if grep -q "=== design hierarchy ===" $$stat; then sed -n '/=== design hierarchy ===/,$$p' $$stat; else cat $$stat; fi \
 		| grep -E "cells$$|fakeregfile|Chip area"
 
 pnr-check:
