@@ -35,22 +35,22 @@ Sign-off
        technology mapping only with the module hierarchy kept
        (``SYNTH_HIERARCHICAL`` in ``syn/config.mk``), and ``mpf_top`` takes
        about two hours to synthesize that way.
-   * - Whole-block layout does not finish
-     - At the reduced sizes ``mpf_top`` still synthesizes to 426,714 cells
-       (57,719.6 um2), about 70% of the full block. The link table and the
-       chase payload fall under the 4,096-bit macro limit and are built from
-       flops (11,412 um2), and the dependence table, the observation buffer
-       and the value buffer and read table of ``mpf_req`` keep their sizes.
-       ``make pnr`` was stopped in global placement 1 h 39 min after it
-       started, because detailed route could not finish in the session. The
-       block has no routed, hold or DRC figure (``synthesis.rst``, Layout
-       results).
-   * - Unit layout not finished
-     - ``make pnr-unit UNIT=xlat`` had passed global route with no overflow,
-       +29.4 ps setup and +22.6 ps hold, then stopped in detailed route
-       with 901 violations, unchanged from its second iteration through
-       its third. No design has a final layout report, so ``make pnr-check``
-       has not passed on any.
+   * - Block laid out by units
+     - ``make pnr`` lays out the eight units one at a time, five of them at
+       the ``MPF_LAYOUT`` sizes, because the whole block is far above the
+       40,000 cells a layout run can take. The unit ports are timed with the
+       port delays of the block, so no run times the interfaces between
+       units as they are integrated, and no layout of ``mpf_top`` exists.
+   * - Units above the layout cell limit
+     - At the ``MPF_LAYOUT`` sizes ``mpf_link`` synthesizes to 139,362
+       cells and 30 macros, ``mpf_chase`` to 108,632 and ``mpf_dep`` to
+       48,279 (``make pnr-synth``). Their cells are in the link entry
+       datapath, the observation buffer and the op queues, in the chase
+       entry logic and in the dependence table, which no table size
+       reduces. None of them was laid out, so macro placement, halos, the
+       macro power grid and macro pin access have not been laid out on
+       any unit (``synthesis.rst``, Layout results).
+UNIT_LAYOUT_ROW
    * - Mutant equivalence proofs
      - Only ``m14`` is proved equivalent (eqy on ``mpf_link_update``). The
        waived row ``m24`` rests on the written argument in the table.

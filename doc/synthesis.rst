@@ -539,86 +539,255 @@ cell usage and the metrics file.
 Layout results
 ~~~~~~~~~~~~~~
 
-Neither run reached the final report, so ``make pnr-check`` fails on both
-for want of the final SDC, and the figures below are taken from the metrics
-files and logs of the last finished stage, named beside each. Those stages
-time WC and BC together, so their slacks are the worst over both corners,
-with estimated parasitics. Slacks are in picoseconds at 2500 ps. Both runs
-are of the RTL and flow configuration of commit ``30386ed`` (RTL as at
-``b029f6b``) and ran side by side on a loaded machine.
+The figures of a unit that was laid out are those printed by
+``make pnr-check``, with slacks in picoseconds at 2500 ps and parasitics
+extracted from the routed layout. For a unit that was not laid out, the
+cells, macros and area are those of the flow's synthesis step at the unit's
+layout size (``make pnr-synth UNIT=<unit>``), before placement and repair.
+The RTL of every commit in the table is that of ``1121e36``. At ``e9413be``
+only a counter define and a comment in ``mpf_stride`` differ, and neither
+reaches ``mpf_regs``. ``mpf_regs`` was laid out by ``make pnr-unit`` of
+``e9413be``, which writes to ``build/syn/pnr/.../mpf_regs/base/`` and
+reports violations every fifth iteration, and its flow settings are
+otherwise those of the current ``syn/config.mk``. Its verdict is from
+``make pnr-check PNR_TOP=mpf_regs`` in that clone.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 33 33
+   :widths: 9 6 7 7 5 7 6 6 6 6 6 6 6 7 10
 
-   * - Figure
-     - ``mpf_top``, reduced sizes
-     - ``mpf_xlat``, full size
-   * - Make target
-     - ``make pnr``
-     - ``make pnr-unit UNIT=xlat``
-   * - Where the run ended
-     - Stopped in global placement
-     - Stopped in detailed route, in its third iteration
-   * - Standard cells
-     - 427,234 (floorplan)
-     - 24,757 (global route)
-   * - Macros
+   * - Unit
+     - Size
+     - Commit
+     - Standard cells
+     - Macros
+     - Area (um2)
+     - Utilization
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Unrouted nets
+     - Router DRC
+     - Runtime
+     - ``make pnr-check``
+   * - ``mpf_regs``
+     - full
+     - ``e9413be``
+     - 17,154
+     - 0
+     - 2,321.0
+     - 44.0%
+     - +1,100.9
+     - +32.8
+     - +1,404.6
+     - +27.2
      - 0
      - 0
-   * - Core area (um2)
-     - 143,804
-     - 7,334.9
-   * - Utilization
-     - 40.1% (floorplan)
-     - 44.5% (global route)
-   * - Setup, worst and TNS
-     - -99.4 and -359.9 (floorplan, no wires)
-     - +29.4 and 0 (global route)
-   * - Hold, worst and TNS
-     - +27.2 and 0 (floorplan, no wires)
-     - +22.6 and 0 (global route)
-   * - Setup and hold for each corner
-     - not reached
-     - not reached
-   * - Global route overflow
-     - not reached
+     - 2 h 9 min
+     - PASS
+   * - ``mpf_link``
+     - reduced
+     - ``9704ba5``
+     - 139,362 (synthesis)
+     - 30
+     - 25,374.8 (synthesis)
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run, 3.5 times the cell limit
+   * - ``mpf_chase``
+     - reduced
+     - ``9704ba5``
+     - 108,632 (synthesis)
      - 0
-   * - Unrouted nets
-     - not reached
-     - not reached
-   * - Router DRC violations
-     - not reached
-     - 901 after the second iteration, unchanged through the third
-   * - Runtime
-     - 1 h 39 min to the stop
-     - 43 min to the end of global route, then about 1 h 35 min of
-       detailed route on a loaded machine
+     - 14,149.0 (synthesis)
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run, 2.7 times the cell limit
+   * - ``mpf_req``
+     - reduced
+     - ``9704ba5``
+     - 31,292 (synthesis)
+     - 0
+     - 4,570.9 (synthesis)
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run, no time left after ``mpf_regs``
+   * - ``mpf_dep``
+     - reduced
+     - ``9704ba5``
+     - 48,279 (synthesis)
+     - 0
+     - 6,206.0 (synthesis)
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run, above the cell limit
+   * - ``mpf_stride``
+     - reduced
+     - ``9704ba5``
+     - 40,217 (synthesis)
+     - 0
+     - 4,970.3 (synthesis)
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run, no time left after ``mpf_regs``
+   * - ``mpf_xlat``
+     - full
+     - ``991052e``
+     - 20,875 (synthesis)
+     - 0
+     - 2,984.7 (synthesis)
+     - XLAT_UTIL
+     - XLAT_WCS
+     - XLAT_WCH
+     - XLAT_BCS
+     - XLAT_BCH
+     - XLAT_UNR
+     - XLAT_DRC
+     - XLAT_TIME
+     - XLAT_VERDICT
+   * - ``mpf_acc``
+     - full
+     - ``991052e``
+     - 27,742 (synthesis)
+     - 0
+     - 3,611.1 (synthesis)
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run, no time left after ``mpf_regs``
 
-In the global route report of ``mpf_xlat`` the worst hold path starts at
-an input port with the 50 ps minimum input delay, so hold is timed with the
-port minimums of the SDC.
+Only one layout ran at a time, with four threads, on a machine shared with
+a whole-design synthesis and other jobs (load average about 35 on eight
+cores). The router's four threads averaged under one core, and iteration 0
+of the detailed route of ``mpf_regs`` took 30 minutes, so the one layout
+took most of the session.
 
-Synthesis of the whole block at the reduced sizes took 33 minutes and gave
-426,714 cells and 57,719.6 um2. At these sizes no array exceeds 4,096 bits,
-so no macro is placed, and the link table and chase payload are built from
-flops (11,412 um2). The floorplan took 27 minutes, most of it in the setup
-repair of the unplaced netlist and in the stage reports, and its worst setup
-path ends in the second link stage (``s3_obs_fits_reg``). Global placement
-was stopped after 19 minutes at an overflow of 0.63, because detailed route
-could not have finished in the session and the machine was needed for the
-unit run.
+Three units are above the 40,000-cell limit even at the ``MPF_LAYOUT``
+sizes, because their cells are in datapaths that no table size reaches.
+
+* ``mpf_link`` has 139,362 cells and 30 macros. The link table itself is in
+  the macros, so the table depth barely changes the count. Each bank has
+  23,932 or 24,468 cells of pipeline around the 957-bit entry, 15,633 or
+  14,539 in the entry update and 4,563 or 4,447 in the direct candidate
+  buffer. The two op queues have 9,967 cells each at a depth of 8, the
+  16-entry observation buffer 27,365 and the unit top 4,447.
+* ``mpf_chase`` has 108,632 cells. The two payload arrays of 16 words are
+  35,972 of them in flops, and the entry state, selection and engine the
+  other 72,660. The full-size unit, with 32 entries and its payload in
+  macros, has 100,206 (`Results`_).
+* ``mpf_dep`` has 48,279 cells with the 32-entry chain-select table, against
+  50,036 at full size, because the dependence table of ``x1`` to ``x31``
+  does not shrink.
+
+The link layout with its macros therefore needs either a narrower link
+entry in a layout-only configuration (fewer slots or alphas, which changes
+the entry format) or a unit split in the RTL, and neither was made here.
+
+The detailed route of ``mpf_regs`` converged as follows. Pin access took
+12 minutes in global route and again in detailed route.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Iteration
+     - Violations after it
+     - Elapsed (min)
+     - Layers and types
+   * - 0
+     - 3,320
+     - 30
+     - M2 end-of-line keep-out (1,272), recheck (873), end-of-line (206) and
+       shorts (187), spacing on M1 to M3, and 29 on M4 and 8 on M5
+   * - 1
+     - 269
+     - 48
+     - 144 M2 end-of-line keep-out, the rest spacing and shorts on M1 to M3
+   * - 2
+     - 132
+     - 10
+     - M1 to M3 and 4 cut spacing on V3 and V4
+   * - 3
+     - 1
+     - 2
+     - one M2 short
+   * - 4
+     - 0
+     - 0
+     -
+
+Iterations 0 and 1 took 78 of the 90 minutes of routing. Nearly every
+violation was on M1 to M3, the layers of the cell pins and local wiring, and
+few were on M4 and M5, where the 1,116 ports are placed around a die of
+77 um side. Within an iteration the progress lines repeat a
+count until a batch of regions is merged. In iteration 1 they read 2,436
+from 30% to 50%.
+
+The cause of the 901 violations of the earlier ``mpf_xlat`` run has not
+been found, because its reports are gone and no ``mpf_xlat`` run reached
+detailed route today. The ``mpf_regs`` run shows two things about that
+reading. A count that stays the same through the progress lines of an
+iteration does not show a stall, and on this machine the second full-unit
+iteration alone can take most of an hour. The ``mpf_xlat`` run was stopped
+during its third iteration, so it is not known whether the count would have
+fallen. Port density at the die edge is an unlikely cause, because
+``mpf_xlat`` has 920 port bits around a core of about 86 um side, fewer
+than ``mpf_regs`` has on a smaller die, and ``mpf_regs`` had no more than 37
+violations on M4 and M5 in any iteration. This is reasoning from the
+``mpf_regs`` run, not a measurement of ``mpf_xlat``. The flow now writes a
+violation report after every iteration, and ``syn/drc_summary.py`` counts a
+report by type, layer and source and by distance from the die edge, so the
+next ``mpf_xlat`` run will show where its violations sit. No setting in
+``syn/config.mk`` was changed for it.
 
 Not run
 -------
 
 * ``make synth`` on the RTL after ``b029f6b``, which adds the link drain
   across a context switch and the chase walk check.
-* Every stage of ``mpf_top`` at the reduced sizes after the stopped global
-  placement (`Layout results`_). The whole block has no routed timing, no
-  hold slack at either corner and no DRC count.
-* ``make pnr`` at the full sizes, and ``make pnr-unit`` for any unit other
-  than ``xlat``.
+* A layout of ``mpf_top`` as a whole, at any size.
+* ``make pnr-unit`` for ``mpf_link``, ``mpf_chase`` and ``mpf_dep``, which
+  are above the cell limit at the ``MPF_LAYOUT`` sizes, and for
+  ``mpf_stride``, ``mpf_xlat`` and ``mpf_acc``, for want of time
+  (`Layout results`_).
+* ``make pnr`` as one target. Its units were run one at a time with
+  ``make pnr-unit``, which runs the same steps.
 * Simulation of a routed netlist. The synthesized netlist at the reduced
   sizes is simulated by ``make gls-test`` and ``make gls-reset``
   (``verification.rst``).
