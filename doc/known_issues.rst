@@ -50,7 +50,19 @@ Sign-off
        reduces. None of them was laid out, so macro placement, halos, the
        macro power grid and macro pin access have not been laid out on
        any unit (``synthesis.rst``, Layout results).
-UNIT_LAYOUT_ROW
+   * - Unit layouts not finished
+     - Only ``mpf_regs`` has a finished layout, and it passes
+       ``make pnr-check`` (``synthesis.rst``, Layout results). ``mpf_req``,
+       ``mpf_stride``, ``mpf_xlat`` and ``mpf_acc`` fit the cell limit
+       but were not laid out to the end, for want of time on a shared
+       machine.
+   * - Detailed route of ``mpf_xlat``
+     - An earlier full-size run passed global route with no overflow,
+       +29.4 ps setup and +22.6 ps hold, then was stopped in its third
+       detailed-route iteration with 901 violations. Its reports are gone
+       and no run has reached detailed route since, so the cause of those
+       violations is not known. From the ``mpf_regs`` run, port density at
+       the die edge is unlikely to be it.
    * - Mutant equivalence proofs
      - Only ``m14`` is proved equivalent (eqy on ``mpf_link_update``). The
        waived row ``m24`` rests on the written argument in the table.

@@ -667,15 +667,15 @@ otherwise those of the current ``syn/config.mk``. Its verdict is from
      - 20,875 (synthesis)
      - 0
      - 2,984.7 (synthesis)
-     - XLAT_UTIL
-     - XLAT_WCS
-     - XLAT_WCH
-     - XLAT_BCS
-     - XLAT_BCH
-     - XLAT_UNR
-     - XLAT_DRC
-     - XLAT_TIME
-     - XLAT_VERDICT
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run, no time left after ``mpf_regs``
    * - ``mpf_acc``
      - full
      - ``991052e``
