@@ -34,6 +34,9 @@ Flow
      - Lays out one unit at its size in `Layout`_, or at the size given by
        ``PNR_SIZE=full`` or ``PNR_SIZE=reduced``, then runs
        ``make pnr-check`` on it.
+   * - ``make pnr-synth UNIT=<unit>``
+     - Runs only the synthesis step of that layout and prints the unit's
+       cell count, macros and area at its layout size.
    * - ``make pnr-check PNR_TOP=mpf_<unit>``
      - Reads the reports of the last layout of that unit at its size (or
        ``PNR_SIZE``) and prints its figures and verdict (`Layout`_).

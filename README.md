@@ -98,7 +98,7 @@ make lint elab test coverage formal mutants
 | `make mutants` | Deliberate one-line RTL faults (test bugs applied to copies) run against their tests |
 | `make synth`, `make synth-unit UNIT=<unit>` | Synthesis with the module hierarchy kept and slow-corner timing on ASAP7 (outside CI, about two hours for `mpf_top`) |
 | `make pnr` | The stock OpenROAD flow on each of the eight units in turn, because the whole block is far above the 40,000 cells a layout run can take: `xlat`, `acc` and `regs` at full size, and `dep`, `stride`, `link`, `chase` and `req` at the reduced sizes of `MPF_LAYOUT` (`doc/synthesis.rst`, Layout), then `make pnr-check` on each (outside CI) |
-| `make pnr-unit UNIT=<unit>`, `make pnr-check PNR_TOP=mpf_<unit>` | Layout of one unit at its size (`PNR_SIZE=full` or `reduced` overrides), and the figures and verdict of its last layout |
+| `make pnr-unit UNIT=<unit>`, `make pnr-synth UNIT=<unit>`, `make pnr-check PNR_TOP=mpf_<unit>` | Layout of one unit at its size (`PNR_SIZE=full` or `reduced` overrides), the cell count of its synthesis step alone, and the figures and verdict of its last layout |
 | `make gls-synth`, `make gls-test`, `make gls-reset` | Reduced-size netlist, top-level tests on it in Verilator, and reset from X in Icarus (outside CI, `doc/verification.rst`) |
 
 The kernels are built with `gcc-riscv64-unknown-elf`. Spike is not packaged
@@ -127,7 +127,7 @@ cycle, in the back-to-back replay unless the memory-timing replay is named.
 | Formal proofs | pass, bounded depth stated | 10 proofs pass: link queue, both xlat queues, read-table safety, chase lifetime steps and chase engine bounds unbounded; filter at depths 6 and 140, read-table progress and chase entry ownership at depth 8; and their SVA run in Verilator | `make formal` |
 | Mutants | every drawn fault killed, at most two waived | of 43 rows: 27 killed (m39 now among them, by a link unit case), 1 proved equivalent with eqy, 1 waived with its reason, 14 removed because their line is gone after the rewrites or they do not build | `make mutants` |
 | Timing at 400 MHz, slow corner, before placement, full size | no negative slack | worst -108 ps, TNS -6,581 ps, 743,794 cells, 70 macros, 112,155.6 um2 at `b029f6b`; failing paths in the second link stage and from the link's direct buffer into the xlat notice queue (known issues) | `make synth` |
-| Layout at 2.5 ns, WC and BC | routed, no DRC, no negative slack | not finished: the whole block at the reduced sizes (426,714 cells) was stopped in global placement, and `mpf_xlat` at full size (24,757 cells) passed global route with no overflow, +29.4 ps setup and +22.6 ps hold over both corners, then stayed in detailed route past the session (known issue) | `make pnr`, `make pnr-unit UNIT=xlat` |
+| Layout at 2.5 ns, WC and BC, unit by unit | routed, no DRC, no negative slack | `mpf_regs` at full size passes: no unrouted net, no violation, WC setup +1,100.9 ps and hold +32.8 ps, BC setup +1,404.6 ps and hold +27.2 ps. `mpf_link` (139,362 cells), `mpf_chase` (108,632) and `mpf_dep` (48,279) are above the 40,000-cell limit even at the reduced sizes, and the other four units were not laid out for want of time (known issues) | `make pnr-unit UNIT=regs`, `make pnr-synth UNIT=<unit>` |
 | Netlist simulation | one top-level test, known control outputs after reset from X | 13 top-level tests pass on the reduced-size netlist in Verilator; all six control outputs known and at their reset levels in Icarus | `make gls-test`, `make gls-reset` |
 
 The memory-timing replay (`doc/verification.rst`) retires each load only
