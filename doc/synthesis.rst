@@ -621,19 +621,20 @@ otherwise those of the current ``syn/config.mk``. Its verdict is from
      - not run, 2.7 times the cell limit
    * - ``mpf_req``
      - reduced
-     - ``9704ba5``
-     - 31,292 (synthesis)
+     - ``7d263b9``
+     - 31,830 (placement)
      - 0
-     - 4,570.9 (synthesis)
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run, no time left after ``mpf_regs``
+     - 4,543.5 (placement)
+     - 39.9% (placement)
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - 13 min to the stop
+     - not run to the end, stopped in clock tree synthesis with -209.0 ps
+       hold over both corners
    * - ``mpf_dep``
      - reduced
      - ``9704ba5``
@@ -700,6 +701,23 @@ a whole-design synthesis and other jobs (load average about 35 on eight
 cores). The router's four threads averaged under one core, and iteration 0
 of the detailed route of ``mpf_regs`` took 30 minutes, so the one layout
 took most of the session.
+
+``mpf_req`` stopped in clock tree synthesis. After placement its worst
+setup slack was +269.1 ps and its worst hold slack +41.7 ps, both with an
+ideal clock. With the clock tree built, 4,987 endpoints had negative hold
+slack, the worst -260.8 ps at ``local_word_reg[1]`` from the input
+``s_lread_word[1]``. The hold repair inserted 6,497 buffers, reached the
+flow's buffer limit with the worst at -209.0 ps (``join_word_reg[0]`` from
+``s_xreq_word[0]``) and a total of -182,446.6 ps, and the stage failed
+(``RSZ-0060``). Those paths run from the port through its input buffer
+straight into a flop, with +55.4 ps of hold slack at an ideal clock. The
+difference is the insertion delay of the unit's clock tree, which the
+50 ps minimum input delay does not offset, because the SDC gives the
+launching flop in the core no clock latency of its own. ``mpf_req`` has
+many such ports (the words of ``s_xreq_word`` and ``s_lread_word`` among
+them). ``mpf_regs`` passed the same stage. This is a matter of the
+port constraints of a unit run, not of the RTL. The constraints were not
+changed, because no run could show a change today.
 
 Three units are above the 40,000-cell limit even at the ``MPF_LAYOUT``
 sizes, because their cells are in datapaths that no table size reaches.
