@@ -633,8 +633,8 @@ otherwise those of the current ``syn/config.mk``. Its verdict is from
      - not reached
      - not reached
      - 13 min to the stop
-     - not run to the end, stopped in clock tree synthesis with -209.0 ps
-       hold over both corners
+     - FAIL, no final SDC (stopped in clock tree synthesis with -209.0 ps
+       hold over both corners)
    * - ``mpf_dep``
      - reduced
      - ``9704ba5``
