@@ -52,10 +52,21 @@ Sign-off
        any unit (``synthesis.rst``, Layout results).
    * - Unit layouts not finished
      - Only ``mpf_regs`` has a finished layout, and it passes
-       ``make pnr-check`` (``synthesis.rst``, Layout results). ``mpf_req``,
-       ``mpf_stride``, ``mpf_xlat`` and ``mpf_acc`` fit the cell limit
-       but were not laid out to the end, for want of time on a shared
-       machine.
+       ``make pnr-check`` (``synthesis.rst``, Layout results).
+       ``mpf_stride``, ``mpf_xlat`` and ``mpf_acc`` fit the cell limit but
+       were not laid out to the end, for want of time on a shared machine.
+   * - Hold at the inputs of ``mpf_req`` after clock tree synthesis
+     - ``make pnr-unit UNIT=req`` stopped in clock tree synthesis. 4,987
+       endpoints had negative hold slack once the clock tree was built,
+       the worst -260.8 ps from ``s_lread_word[1]`` into
+       ``local_word_reg[1]``, and 6,497 hold buffers left -209.0 ps
+       (``s_xreq_word[0]`` into ``join_word_reg[0]``) when the flow's
+       buffer limit was reached. These ports reach a flop through only
+       their input buffer, and the 50 ps minimum input delay of the SDC
+       does not cover the unit's clock insertion delay, because the
+       launching flop is given no clock latency. The port constraints of
+       a unit run need that latency, or the unit needs registered inputs,
+       before ``mpf_req`` can be laid out.
    * - Detailed route of ``mpf_xlat``
      - An earlier full-size run passed global route with no overflow,
        +29.4 ps setup and +22.6 ps hold, then was stopped in its third
