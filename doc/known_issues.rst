@@ -55,6 +55,8 @@ Sign-off
        ``make pnr-check`` (``synthesis.rst``, Layout results).
        ``mpf_stride``, ``mpf_xlat`` and ``mpf_acc`` fit the cell limit but
        were not laid out to the end, for want of time on a shared machine.
+       ``mpf_acc`` was stopped in detailed route after a global route with
+       no overflow, +596.0 ps setup and +23.0 ps hold.
    * - Hold at the inputs of ``mpf_req`` after clock tree synthesis
      - ``make pnr-unit UNIT=req`` stopped in clock tree synthesis. 4,987
        endpoints had negative hold slack once the clock tree was built,

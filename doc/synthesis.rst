@@ -682,19 +682,19 @@ otherwise those of the current ``syn/config.mk``. Its verdict is from
      - not run, no time left after ``mpf_regs``
    * - ``mpf_acc``
      - full
-     - ``991052e``
-     - 27,742 (synthesis)
+     - ``7d263b9``
+     - 28,106 (global route)
      - 0
-     - 3,611.1 (synthesis)
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run, no time left after ``mpf_regs``
+     - 3,661.7 (global route)
+     - 40.7% (global route)
+     - +596.0 (global route, both corners)
+     - +23.0 (global route, both corners)
+     - not reached
+     - not reached
+     - not reached, no overflow in global route
+     - not reached
+     - 25 min to the end of global route
+     - not run to the end, stopped in detailed route
 
 Only one layout ran at a time, with four threads, on a machine shared with
 a whole-design synthesis and other jobs (load average about 35 on eight
@@ -718,6 +718,14 @@ many such ports (the words of ``s_xreq_word`` and ``s_lread_word`` among
 them). ``mpf_regs`` passed the same stage. This is a matter of the
 port constraints of a unit run, not of the RTL. The constraints were not
 changed, because no run could show a change today.
+
+``mpf_acc`` was started after ``mpf_req`` stopped and was itself stopped
+at the session's end in the pin access of detailed route, after global
+route had finished with no overflow. Its clock tree gave the same kind of
+hold violation at 557 endpoints, the worst -203.3 ps into
+``fb_l1_pf_id_reg[6]``, and the repair closed them with 614 buffers. Its
+slacks in the table are those of global route, the worst over both corners
+with parasitics estimated from the global routes.
 
 Three units are above the 40,000-cell limit even at the ``MPF_LAYOUT``
 sizes, because their cells are in datapaths that no table size reaches.
@@ -805,7 +813,8 @@ Not run
 * A layout of ``mpf_top`` as a whole, at any size.
 * ``make pnr-unit`` for ``mpf_link``, ``mpf_chase`` and ``mpf_dep``, which
   are above the cell limit at the ``MPF_LAYOUT`` sizes, and for
-  ``mpf_stride``, ``mpf_xlat`` and ``mpf_acc``, for want of time
+  ``mpf_stride`` and ``mpf_xlat``, for want of time. ``mpf_acc`` was
+  stopped in detailed route and ``mpf_req`` failed in clock tree synthesis
   (`Layout results`_).
 * ``make pnr`` as one target. Its units were run one at a time with
   ``make pnr-unit``, which runs the same steps.

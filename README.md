@@ -127,7 +127,7 @@ cycle, in the back-to-back replay unless the memory-timing replay is named.
 | Formal proofs | pass, bounded depth stated | 10 proofs pass: link queue, both xlat queues, read-table safety, chase lifetime steps and chase engine bounds unbounded; filter at depths 6 and 140, read-table progress and chase entry ownership at depth 8; and their SVA run in Verilator | `make formal` |
 | Mutants | every drawn fault killed, at most two waived | of 43 rows: 27 killed (m39 now among them, by a link unit case), 1 proved equivalent with eqy, 1 waived with its reason, 14 removed because their line is gone after the rewrites or they do not build | `make mutants` |
 | Timing at 400 MHz, slow corner, before placement, full size | no negative slack | worst -108 ps, TNS -6,581 ps, 743,794 cells, 70 macros, 112,155.6 um2 at `b029f6b`; failing paths in the second link stage and from the link's direct buffer into the xlat notice queue (known issues) | `make synth` |
-| Layout at 2.5 ns, WC and BC, unit by unit | routed, no DRC, no negative slack | `mpf_regs` at full size passes: no unrouted net, no violation, WC setup +1,100.9 ps and hold +32.8 ps, BC setup +1,404.6 ps and hold +27.2 ps. `mpf_link` (139,362 cells), `mpf_chase` (108,632) and `mpf_dep` (48,279) are above the 40,000-cell limit even at the reduced sizes, `mpf_req` stopped in clock tree synthesis on hold from its input ports (-209.0 ps after 6,497 buffers), and the other three units were not laid out for want of time (known issues) | `make pnr-unit UNIT=regs`, `make pnr-unit UNIT=req`, `make pnr-synth UNIT=<unit>` |
+| Layout at 2.5 ns, WC and BC, unit by unit | routed, no DRC, no negative slack | `mpf_regs` at full size passes: no unrouted net, no violation, WC setup +1,100.9 ps and hold +32.8 ps, BC setup +1,404.6 ps and hold +27.2 ps. `mpf_link` (139,362 cells), `mpf_chase` (108,632) and `mpf_dep` (48,279) are above the 40,000-cell limit even at the reduced sizes, `mpf_req` stopped in clock tree synthesis on hold from its input ports (-209.0 ps after 6,497 buffers), `mpf_acc` was stopped in detailed route after a global route with no overflow, +596.0 ps setup and +23.0 ps hold, and `mpf_stride` and `mpf_xlat` were not laid out for want of time (known issues) | `make pnr-unit UNIT=<unit>`, `make pnr-synth UNIT=<unit>` |
 | Netlist simulation | one top-level test, known control outputs after reset from X | 13 top-level tests pass on the reduced-size netlist in Verilator; all six control outputs known and at their reset levels in Icarus | `make gls-test`, `make gls-reset` |
 
 The memory-timing replay (`doc/verification.rst`) retires each load only
