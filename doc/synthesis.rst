@@ -687,11 +687,11 @@ otherwise those of the current ``syn/config.mk``. Its verdict is from
      - 0
      - 3,661.7 (global route)
      - 40.7% (global route)
-     - +596.0 (global route, both corners)
-     - +23.0 (global route, both corners)
-     - not reached
-     - not reached
-     - not reached, no overflow in global route
+     - at least +596.0 (global route)
+     - at least +23.0 (global route)
+     - at least +596.0 (global route)
+     - at least +23.0 (global route)
+     - not reached, no global route overflow
      - not reached
      - 25 min to the end of global route
      - not run to the end, stopped in detailed route
