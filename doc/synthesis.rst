@@ -664,7 +664,7 @@ otherwise those of the current ``syn/config.mk``. Its verdict is from
      - not run
      - not run
      - not run
-     - not run, no time left after ``mpf_regs``
+     - not run, for want of time
    * - ``mpf_xlat``
      - full
      - ``991052e``
@@ -679,7 +679,7 @@ otherwise those of the current ``syn/config.mk``. Its verdict is from
      - not run
      - not run
      - not run
-     - not run, no time left after ``mpf_regs``
+     - not run, for want of time
    * - ``mpf_acc``
      - full
      - ``7d263b9``
@@ -699,8 +699,8 @@ otherwise those of the current ``syn/config.mk``. Its verdict is from
 Only one layout ran at a time, with four threads, on a machine shared with
 a whole-design synthesis and other jobs (load average about 35 on eight
 cores). The router's four threads averaged under one core, and iteration 0
-of the detailed route of ``mpf_regs`` took 30 minutes, so the one layout
-took most of the session.
+of the detailed route of ``mpf_regs`` took 30 minutes. That layout took
+2 h 9 min, and two more could be started after it.
 
 ``mpf_req`` stopped in clock tree synthesis. After placement its worst
 setup slack was +269.1 ps and its worst hold slack +41.7 ps, both with an
@@ -783,7 +783,7 @@ The detailed route of ``mpf_regs`` converged as follows. Pin access took
 
 Iterations 0 and 1 took 78 of the 90 minutes of routing. Nearly every
 violation was on M1 to M3, the layers of the cell pins and local wiring, and
-few were on M4 and M5, where the 1,116 ports are placed around a die of
+few were on M4 and M5, where the 1,116 port bits are placed around a die of
 77 um side. Within an iteration the progress lines repeat a
 count until a batch of regions is merged. In iteration 1 they read 2,436
 from 30% to 50%.
@@ -792,8 +792,8 @@ The cause of the 901 violations of the earlier ``mpf_xlat`` run has not
 been found, because its reports are gone and no ``mpf_xlat`` run reached
 detailed route today. The ``mpf_regs`` run shows two things about that
 reading. A count that stays the same through the progress lines of an
-iteration does not show a stall, and on this machine the second full-unit
-iteration alone can take most of an hour. The ``mpf_xlat`` run was stopped
+iteration does not show a stall, and on this machine iteration 1 alone took
+48 minutes for a smaller unit. The ``mpf_xlat`` run was stopped
 during its third iteration, so it is not known whether the count would have
 fallen. Port density at the die edge is an unlikely cause, because
 ``mpf_xlat`` has 920 port bits around a core of about 86 um side, fewer
