@@ -35,22 +35,47 @@ Sign-off
        technology mapping only with the module hierarchy kept
        (``SYNTH_HIERARCHICAL`` in ``syn/config.mk``), and ``mpf_top`` takes
        about two hours to synthesize that way.
-   * - Whole-block layout does not finish
-     - At the reduced sizes ``mpf_top`` still synthesizes to 426,714 cells
-       (57,719.6 um2), about 70% of the full block. The link table and the
-       chase payload fall under the 4,096-bit macro limit and are built from
-       flops (11,412 um2), and the dependence table, the observation buffer
-       and the value buffer and read table of ``mpf_req`` keep their sizes.
-       ``make pnr`` was stopped in global placement 1 h 39 min after it
-       started, because detailed route could not finish in the session. The
-       block has no routed, hold or DRC figure (``synthesis.rst``, Layout
-       results).
-   * - Unit layout not finished
-     - ``make pnr-unit UNIT=xlat`` had passed global route with no overflow,
-       +29.4 ps setup and +22.6 ps hold, then stopped in detailed route
-       with 901 violations, unchanged from its second iteration through
-       its third. No design has a final layout report, so ``make pnr-check``
-       has not passed on any.
+   * - Block laid out by units
+     - ``make pnr`` lays out the eight units one at a time, five of them at
+       the ``MPF_LAYOUT`` sizes, because the whole block is far above the
+       40,000 cells a layout run can take. The unit ports are timed with the
+       port delays of the block, so no run times the interfaces between
+       units as they are integrated, and no layout of ``mpf_top`` exists.
+   * - Units above the layout cell limit
+     - At the ``MPF_LAYOUT`` sizes ``mpf_link`` synthesizes to 139,362
+       cells and 30 macros, ``mpf_chase`` to 108,632 and ``mpf_dep`` to
+       48,279 (``make pnr-synth``). Their cells are in the link entry
+       datapath, the observation buffer and the op queues, in the chase
+       entry logic and in the dependence table, which no table size
+       reduces. None of them was laid out, so macro placement, halos, the
+       macro power grid and macro pin access have not been laid out on
+       any unit (``synthesis.rst``, Layout results).
+   * - Unit layouts not finished
+     - Only ``mpf_regs`` has a finished layout, and it passes
+       ``make pnr-check`` (``synthesis.rst``, Layout results).
+       ``mpf_stride``, ``mpf_xlat`` and ``mpf_acc`` fit the cell limit but
+       were not laid out to the end, for want of time on a shared machine.
+       ``mpf_acc`` was stopped in detailed route after a global route with
+       no overflow, +596.0 ps setup and +23.0 ps hold.
+   * - Hold at the inputs of ``mpf_req`` after clock tree synthesis
+     - ``make pnr-unit UNIT=req`` stopped in clock tree synthesis. 4,987
+       endpoints had negative hold slack once the clock tree was built,
+       the worst -260.8 ps from ``s_lread_word[1]`` into
+       ``local_word_reg[1]``, and 6,497 hold buffers left -209.0 ps
+       (``s_xreq_word[0]`` into ``join_word_reg[0]``) when the flow's
+       buffer limit was reached. These ports reach a flop through only
+       their input buffer, and the 50 ps minimum input delay of the SDC
+       does not cover the unit's clock insertion delay, because the
+       launching flop is given no clock latency. The port constraints of
+       a unit run need that latency, or the unit needs registered inputs,
+       before ``mpf_req`` can be laid out.
+   * - Detailed route of ``mpf_xlat``
+     - An earlier full-size run passed global route with no overflow,
+       +29.4 ps setup and +22.6 ps hold, then was stopped in its third
+       detailed-route iteration with 901 violations. Its reports are gone
+       and no run has reached detailed route since, so the cause of those
+       violations is not known. From the ``mpf_regs`` run, port density at
+       the die edge is unlikely to be it.
    * - Mutant equivalence proofs
      - Only ``m14`` is proved equivalent (eqy on ``mpf_link_update``). The
        waived rows ``m24`` and ``m46`` rest on the written argument in the

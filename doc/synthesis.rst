@@ -26,21 +26,27 @@ Flow
        without ``mpf_``). The report goes to
        ``build/syn/mpf_<unit>_timing.txt``.
    * - ``make pnr``
-     - Lays out ``mpf_top`` at the reduced sizes (`Reduced configuration`_)
-       through route and the flow's final report, then runs
-       ``make pnr-check``. ``PNR_SMALL=0`` selects the full sizes.
+     - Lays out the eight units of ``mpf_top`` one after another, each at its
+       size in `Layout`_, through route and the flow's final report, then
+       runs ``make pnr-check`` on each. A unit whose layout fails does not
+       stop the others, and the target fails at the end.
    * - ``make pnr-unit UNIT=<unit>``
-     - Lays out one unit at its full size in the same way, for the units
-       under 40,000 cells (``xlat``, ``acc`` and ``regs``).
-   * - ``make pnr-check``
-     - Reads the reports of the last layout of ``PNR_TOP`` (``mpf_top``
-       unless given) and prints its figures and verdict (`Layout`_).
+     - Lays out one unit at its size in `Layout`_, or at the size given by
+       ``PNR_SIZE=full`` or ``PNR_SIZE=reduced``, then runs
+       ``make pnr-check`` on it.
+   * - ``make pnr-synth UNIT=<unit>``
+     - Runs only the synthesis step of that layout and prints the unit's
+       cell count, macros and area at its layout size.
+   * - ``make pnr-check PNR_TOP=mpf_<unit>``
+     - Reads the reports of the last layout of that unit at its size (or
+       ``PNR_SIZE``) and prints its figures and verdict (`Layout`_).
 
 Synthesis reads every ``rtl/mpf_*.v`` with the slang front end and
-``MPF_ASAP7`` defined, and also ``MPF_SMALL`` when the make variable
-``SMALL`` is 1. ``SYNTH_ARGS = -noabc`` leaves technology mapping to
-the flow's own ABC pass, and ``ADDER_MAP_FILE`` is empty so that ABC maps
-adders instead of the platform's full-adder chains.
+``MPF_ASAP7`` defined. The make variable ``SMALL=1`` adds ``MPF_SMALL`` and
+``LAYOUT=1`` adds ``MPF_LAYOUT`` (`Reduced configuration`_).
+``SYNTH_ARGS = -noabc`` leaves technology mapping to the flow's own ABC pass,
+and ``ADDER_MAP_FILE`` is empty so that ABC maps adders instead of the
+platform's full-adder chains.
 
 ``SYNTH_HIERARCHICAL = 1`` keeps the module hierarchy through mapping, so ABC
 maps one module at a time. Flattened, the block is a single network of about
@@ -424,88 +430,176 @@ synthesized with this change.
 Reduced configuration
 ---------------------
 
-At full size the block has 616,123 cells, too many for the stock flow to lay
-out in one session. The define ``MPF_SMALL`` in ``rtl/mpf_defs.vh`` shrinks
-the tables listed below and leaves every other define alone. The ports of
-``mpf_top`` and their delays are therefore those of the full block, and a
-layout at the reduced sizes times the same interface. The link and stride
-tags widen as their indexes narrow, so that index and tag together cover the
-same hash bits at both sizes.
+Two defines in ``rtl/mpf_defs.vh`` shrink the tables listed below and leave
+every other define alone, so the ports of each unit keep their full widths
+except for the fields that carry a table index. ``MPF_SMALL`` sets the sizes
+of the formal proofs and of the netlist tests (``make gls-synth``,
+``verification.rst``). ``MPF_LAYOUT`` sets the sizes of the reduced unit
+layouts. It defines ``MPF_SMALL`` and differs from it only in the link
+table, which keeps 64 entries per bank. At 4 entries of 957 bits a bank is
+3,828 bits, under the 4,096-bit limit of the RAM wrapper, and would be built
+from flops. At 64 entries it is built from 15 ``fakeregfile_64x64`` macros,
+30 in the unit, so that macro placement, the halos, the macro power grid
+and the macro pin access are laid out on the unit that carries the macros
+at full size. The 64x64 tile has the width and the 64-bit data pins of the
+128x64 tile of the full-size table.
+
+The link sizes are kept out of ``MPF_SMALL`` on purpose. ``make gls-synth``
+synthesizes ``mpf_top`` with ``MPF_SMALL`` and fails on a netlist that
+contains a RAM macro, and the 13 tests of ``make gls-test`` were chosen as
+those whose working set fits the ``MPF_SMALL`` tables. The proofs of
+``make formal`` do not read the link table sizes, and stay as they were.
+
+The chase payload is 16 words of 208 bits (3,328 bits) at the reduced size,
+also under the limit, and the wrapper's smallest tile holds 32 words, so the
+reduced ``mpf_chase`` holds its payload in flops and has no macro. The link
+and stride tags widen as their indexes narrow, so that index and tag
+together cover the same hash bits at every size.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 40 20 20 20
 
    * - Define
      - Full
-     - Reduced
+     - ``MPF_SMALL``
+     - ``MPF_LAYOUT``
    * - ``MPF_LINK_ENTRIES``
      - 512
      - 8
+     - 128
    * - ``MPF_LINK_BANK_ENTRIES``
      - 256
      - 4
+     - 64
    * - ``MPF_LINK_IDX_W``
      - 9
      - 3
+     - 7
    * - ``MPF_LINK_BANK_IDX_W``
      - 8
      - 2
+     - 6
    * - ``MPF_LINK_TAG_W``
      - 7
      - 13
+     - 9
    * - ``MPF_LINK_QUEUE_DEPTH``
      - 32
+     - 8
      - 8
    * - ``MPF_LINK_QUEUE_PTR_W``
      - 5
      - 3
+     - 3
    * - ``MPF_CSEL_ENTRIES``
      - 256
+     - 32
      - 32
    * - ``MPF_CSEL_IDX_W``
      - 8
      - 5
+     - 5
    * - ``MPF_STRIDE_SETS``
      - 64
+     - 4
      - 4
    * - ``MPF_STRIDE_SET_W``
      - 6
      - 2
+     - 2
    * - ``MPF_STRIDE_TAG_W``
      - 10
+     - 14
      - 14
    * - ``MPF_CHASE_ENTRIES``
      - 32
      - 16
+     - 16
    * - ``MPF_CHASE_IDX_W``
      - 5
+     - 4
      - 4
    * - ``MPF_UTLB_ENTRIES``
      - 16
      - 4
+     - 4
    * - ``MPF_FILTER_ENTRIES``
      - 64
+     - 16
      - 16
    * - ``MPF_FILTER_IDX_W``
      - 6
      - 4
+     - 4
    * - ``MPF_ACC_ENTRIES``
      - 64
+     - 16
      - 16
 
 Layout
 ------
 
-``make pnr`` runs the stock flow on the whole ``mpf_top`` at the reduced
-sizes, with ``SMALL=1``, the same ``syn/config.mk`` and
-``syn/constraints.sdc`` as synthesis, and four threads (``NUM_CORES``). It
-goes through floorplan, placement, clock tree synthesis, global and detailed
-route and the flow's final report, and writes under ``build/syn/pnr/``.
+The whole block is far above the 40,000 cells that the stock flow can route
+in a session on the build machine (about 30,000 cells an hour with four
+threads), so it is laid out unit by unit. Each of the eight units of
+``mpf_top`` is a separate run of the stock flow with the same
+``syn/config.mk`` and ``syn/constraints.sdc`` and four threads
+(``PNR_CORES``, passed as ``NUM_CORES``). A unit under about 40,000 cells
+is laid out at full size and a larger one at the ``MPF_LAYOUT`` sizes
+(``LAYOUT=1``), as the table in ``syn/syn.mk`` sets. Every run goes through
+floorplan, placement, clock tree synthesis, global and detailed route and
+the flow's final report, and writes under
+``build/syn/pnr/{logs,reports,results}/asap7/mpf_<unit>/<size>/``, so that
+no run overwrites another.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 20 35
+
+   * - Unit
+     - Cells at full size (`Results`_)
+     - Layout size
+     - Macros in the layout
+   * - ``mpf_dep``
+     - 50,036
+     - reduced
+     - none
+   * - ``mpf_stride``
+     - 261,142
+     - reduced
+     - none
+   * - ``mpf_link``
+     - 215,814
+     - reduced
+     - 30 ``fakeregfile_64x64``
+   * - ``mpf_chase``
+     - 100,206
+     - reduced
+     - none (payload in flops)
+   * - ``mpf_xlat``
+     - 19,206
+     - full
+     - none
+   * - ``mpf_req``
+     - 46,922
+     - reduced
+     - none
+   * - ``mpf_acc``
+     - 26,360
+     - full
+     - none
+   * - ``mpf_regs``
+     - 12,586
+     - full
+     - none
+
 Synthesis keeps the module hierarchy as in ``make synth``, and OpenROAD
 links the netlist flat. The floorplan uses 40% core utilization, a square
 core with a 2 um margin, a placement density of 0.55 and a 2 um halo around
-each macro.
+each macro. The detailed router writes a violation report after every
+iteration (``5_route_drc.rpt-<iteration>``), so that a run that stops
+converging shows which layers and places hold its violations.
 
 The final report extracts parasitics from the routed layout and times the
 slow (WC) and fast (BC) corners together with the minimum and maximum port
@@ -538,86 +632,282 @@ cell usage and the metrics file.
 Layout results
 ~~~~~~~~~~~~~~
 
-Neither run reached the final report, so ``make pnr-check`` fails on both
-for want of the final SDC, and the figures below are taken from the metrics
-files and logs of the last finished stage, named beside each. Those stages
-time WC and BC together, so their slacks are the worst over both corners,
-with estimated parasitics. Slacks are in picoseconds at 2500 ps. Both runs
-are of the RTL and flow configuration of commit ``30386ed`` (RTL as at
-``b029f6b``) and ran side by side on a loaded machine.
+The figures of a unit that was laid out are those printed by
+``make pnr-check``, with slacks in picoseconds at 2500 ps and parasitics
+extracted from the routed layout. For a unit that was not laid out, the
+cells, macros and area are those of the flow's synthesis step at the unit's
+layout size (``make pnr-synth UNIT=<unit>``), before placement and repair.
+The RTL of every commit in the table is that of ``1121e36``. At ``e9413be``
+only a counter define and a comment in ``mpf_stride`` differ, and neither
+reaches ``mpf_regs``. ``mpf_regs`` was laid out by ``make pnr-unit`` of
+``e9413be``, which writes to ``build/syn/pnr/.../mpf_regs/base/`` and
+reports violations every fifth iteration, and its flow settings are
+otherwise those of the current ``syn/config.mk``. Its verdict is from
+``make pnr-check PNR_TOP=mpf_regs`` in that clone.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 33 33
+   :widths: 9 6 7 7 5 7 6 6 6 6 6 6 6 7 10
 
-   * - Figure
-     - ``mpf_top``, reduced sizes
-     - ``mpf_xlat``, full size
-   * - Make target
-     - ``make pnr``
-     - ``make pnr-unit UNIT=xlat``
-   * - Where the run ended
-     - Stopped in global placement
-     - Stopped in detailed route, in its third iteration
-   * - Standard cells
-     - 427,234 (floorplan)
-     - 24,757 (global route)
-   * - Macros
+   * - Unit
+     - Size
+     - Commit
+     - Standard cells
+     - Macros
+     - Area (um2)
+     - Utilization
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Unrouted nets
+     - Router DRC
+     - Runtime
+     - ``make pnr-check``
+   * - ``mpf_regs``
+     - full
+     - ``e9413be``
+     - 17,154
+     - 0
+     - 2,321.0
+     - 44.0%
+     - +1,100.9
+     - +32.8
+     - +1,404.6
+     - +27.2
      - 0
      - 0
-   * - Core area (um2)
-     - 143,804
-     - 7,334.9
-   * - Utilization
-     - 40.1% (floorplan)
-     - 44.5% (global route)
-   * - Setup, worst and TNS
-     - -99.4 and -359.9 (floorplan, no wires)
-     - +29.4 and 0 (global route)
-   * - Hold, worst and TNS
-     - +27.2 and 0 (floorplan, no wires)
-     - +22.6 and 0 (global route)
-   * - Setup and hold for each corner
-     - not reached
-     - not reached
-   * - Global route overflow
-     - not reached
+     - 2 h 9 min
+     - PASS
+   * - ``mpf_link``
+     - reduced
+     - ``9704ba5``
+     - 139,362 (synthesis)
+     - 30
+     - 25,374.8 (synthesis)
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run, 3.5 times the cell limit
+   * - ``mpf_chase``
+     - reduced
+     - ``9704ba5``
+     - 108,632 (synthesis)
      - 0
-   * - Unrouted nets
+     - 14,149.0 (synthesis)
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run, 2.7 times the cell limit
+   * - ``mpf_req``
+     - reduced
+     - ``7d263b9``
+     - 31,830 (placement)
+     - 0
+     - 4,543.5 (placement)
+     - 39.9% (placement)
      - not reached
      - not reached
-   * - Router DRC violations
      - not reached
-     - 901 after the second iteration, unchanged through the third
-   * - Runtime
-     - 1 h 39 min to the stop
-     - 43 min to the end of global route, then about 1 h 35 min of
-       detailed route on a loaded machine
+     - not reached
+     - not reached
+     - not reached
+     - 13 min to the stop
+     - FAIL, no final SDC (stopped in clock tree synthesis with -209.0 ps
+       hold over both corners)
+   * - ``mpf_dep``
+     - reduced
+     - ``9704ba5``
+     - 48,279 (synthesis)
+     - 0
+     - 6,206.0 (synthesis)
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run, above the cell limit
+   * - ``mpf_stride``
+     - reduced
+     - ``9704ba5``
+     - 40,217 (synthesis)
+     - 0
+     - 4,970.3 (synthesis)
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run, for want of time
+   * - ``mpf_xlat``
+     - full
+     - ``991052e``
+     - 20,875 (synthesis)
+     - 0
+     - 2,984.7 (synthesis)
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run, for want of time
+   * - ``mpf_acc``
+     - full
+     - ``7d263b9``
+     - 28,106 (global route)
+     - 0
+     - 3,661.7 (global route)
+     - 40.7% (global route)
+     - at least +596.0 (global route)
+     - at least +23.0 (global route)
+     - at least +596.0 (global route)
+     - at least +23.0 (global route)
+     - not reached, no global route overflow
+     - not reached
+     - 25 min to the end of global route
+     - not run to the end, stopped in detailed route
 
-In the global route report of ``mpf_xlat`` the worst hold path starts at
-an input port with the 50 ps minimum input delay, so hold is timed with the
-port minimums of the SDC.
+Only one layout ran at a time, with four threads, on a machine shared with
+a whole-design synthesis and other jobs (load average about 35 on eight
+cores). The router's four threads averaged under one core, and iteration 0
+of the detailed route of ``mpf_regs`` took 30 minutes. That layout took
+2 h 9 min, and two more could be started after it.
 
-Synthesis of the whole block at the reduced sizes took 33 minutes and gave
-426,714 cells and 57,719.6 um2. At these sizes no array exceeds 4,096 bits,
-so no macro is placed, and the link table and chase payload are built from
-flops (11,412 um2). The floorplan took 27 minutes, most of it in the setup
-repair of the unplaced netlist and in the stage reports, and its worst setup
-path ends in the second link stage (``s3_obs_fits_reg``). Global placement
-was stopped after 19 minutes at an overflow of 0.63, because detailed route
-could not have finished in the session and the machine was needed for the
-unit run.
+``mpf_req`` stopped in clock tree synthesis. After placement its worst
+setup slack was +269.1 ps and its worst hold slack +41.7 ps, both with an
+ideal clock. With the clock tree built, 4,987 endpoints had negative hold
+slack, the worst -260.8 ps at ``local_word_reg[1]`` from the input
+``s_lread_word[1]``. The hold repair inserted 6,497 buffers, reached the
+flow's buffer limit with the worst at -209.0 ps (``join_word_reg[0]`` from
+``s_xreq_word[0]``) and a total of -182,446.6 ps, and the stage failed
+(``RSZ-0060``). Those paths run from the port through its input buffer
+straight into a flop, with +55.4 ps of hold slack at an ideal clock. The
+difference is the insertion delay of the unit's clock tree, which the
+50 ps minimum input delay does not offset, because the SDC gives the
+launching flop in the core no clock latency of its own. ``mpf_req`` has
+many such ports (the words of ``s_xreq_word`` and ``s_lread_word`` among
+them). ``mpf_regs`` passed the same stage. This is a matter of the
+port constraints of a unit run, not of the RTL. The constraints were not
+changed, because no run could show a change today.
+
+``mpf_acc`` was started after ``mpf_req`` stopped and was itself stopped
+at the session's end in the pin access of detailed route, after global
+route had finished with no overflow. Its clock tree gave the same kind of
+hold violation at 557 endpoints, the worst -203.3 ps into
+``fb_l1_pf_id_reg[6]``, and the repair closed them with 614 buffers. Its
+slacks in the table are those of global route, the worst over both corners
+with parasitics estimated from the global routes.
+
+Three units are above the 40,000-cell limit even at the ``MPF_LAYOUT``
+sizes, because their cells are in datapaths that no table size reaches.
+
+* ``mpf_link`` has 139,362 cells and 30 macros. The link table itself is in
+  the macros, so the table depth barely changes the count. Each bank has
+  23,932 or 24,468 cells of pipeline around the 957-bit entry, 15,633 or
+  14,539 in the entry update and 4,563 or 4,447 in the direct candidate
+  buffer. The two op queues have 9,967 cells each at a depth of 8, the
+  16-entry observation buffer 27,365 and the unit top 4,447.
+* ``mpf_chase`` has 108,632 cells. The two payload arrays of 16 words are
+  35,972 of them in flops, and the entry state, selection and engine the
+  other 72,660. The full-size unit, with 32 entries and its payload in
+  macros, has 100,206 (`Results`_).
+* ``mpf_dep`` has 48,279 cells with the 32-entry chain-select table, against
+  50,036 at full size, because the dependence table of ``x1`` to ``x31``
+  does not shrink.
+
+The link layout with its macros therefore needs either a narrower link
+entry in a layout-only configuration (fewer slots or alphas, which changes
+the entry format) or a unit split in the RTL, and neither was made here.
+
+The detailed route of ``mpf_regs`` converged as follows. Pin access took
+12 minutes in global route and again in detailed route.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Iteration
+     - Violations after it
+     - Elapsed (min)
+     - Layers and types
+   * - 0
+     - 3,320
+     - 30
+     - M2 end-of-line keep-out (1,272), recheck (873), end-of-line (206) and
+       shorts (187), spacing on M1 to M3, and 29 on M4 and 8 on M5
+   * - 1
+     - 269
+     - 48
+     - 144 M2 end-of-line keep-out, the rest spacing and shorts on M1 to M3
+   * - 2
+     - 132
+     - 10
+     - M1 to M3 and 4 cut spacing on V3 and V4
+   * - 3
+     - 1
+     - 2
+     - one M2 short
+   * - 4
+     - 0
+     - 0
+     -
+
+Iterations 0 and 1 took 78 of the 90 minutes of routing. Nearly every
+violation was on M1 to M3, the layers of the cell pins and local wiring, and
+few were on M4 and M5, where the 1,116 port bits are placed around a die of
+77 um side. Within an iteration the progress lines repeat a
+count until a batch of regions is merged. In iteration 1 they read 2,436
+from 30% to 50%.
+
+The cause of the 901 violations of the earlier ``mpf_xlat`` run has not
+been found, because its reports are gone and no ``mpf_xlat`` run reached
+detailed route today. The ``mpf_regs`` run shows two things about that
+reading. A count that stays the same through the progress lines of an
+iteration does not show a stall, and on this machine iteration 1 alone took
+48 minutes for a smaller unit. The ``mpf_xlat`` run was stopped
+during its third iteration, so it is not known whether the count would have
+fallen. Port density at the die edge is an unlikely cause, because
+``mpf_xlat`` has 920 port bits around a core of about 86 um side, fewer
+than ``mpf_regs`` has on a smaller die, and ``mpf_regs`` had no more than 37
+violations on M4 and M5 in any iteration. This is reasoning from the
+``mpf_regs`` run, not a measurement of ``mpf_xlat``. The flow now writes a
+violation report after every iteration, and ``syn/drc_summary.py`` counts a
+report by type, layer and source and by distance from the die edge, so the
+next ``mpf_xlat`` run will show where its violations sit. No setting in
+``syn/config.mk`` was changed for it.
 
 Not run
 -------
 
 * ``make synth`` on the RTL after ``b029f6b``, which adds the link drain
   across a context switch and the chase walk check.
-* Every stage of ``mpf_top`` at the reduced sizes after the stopped global
-  placement (`Layout results`_). The whole block has no routed timing, no
-  hold slack at either corner and no DRC count.
-* ``make pnr`` at the full sizes, and ``make pnr-unit`` for any unit other
-  than ``xlat``.
+* A layout of ``mpf_top`` as a whole, at any size.
+* ``make pnr-unit`` for ``mpf_link``, ``mpf_chase`` and ``mpf_dep``, which
+  are above the cell limit at the ``MPF_LAYOUT`` sizes, and for
+  ``mpf_stride`` and ``mpf_xlat``, for want of time. ``mpf_acc`` was
+  stopped in detailed route and ``mpf_req`` failed in clock tree synthesis
+  (`Layout results`_).
+* ``make pnr`` as one target. Its units were run one at a time with
+  ``make pnr-unit``, which runs the same steps.
 * Simulation of a routed netlist. The synthesized netlist at the reduced
   sizes is simulated by ``make gls-test`` and ``make gls-reset``
   (``verification.rst``).
