@@ -694,7 +694,7 @@ otherwise those of the current ``syn/config.mk``. Its verdict is from
      - not reached, no global route overflow
      - not reached
      - 25 min to the end of global route
-     - not run to the end, stopped in detailed route
+     - not run to the end, stopped in iteration 0 of detailed route
 
 Only one layout ran at a time, with four threads, on a machine shared with
 a whole-design synthesis and other jobs (load average about 35 on eight
@@ -720,8 +720,8 @@ port constraints of a unit run, not of the RTL. The constraints were not
 changed, because no run could show a change today.
 
 ``mpf_acc`` was started after ``mpf_req`` stopped and was itself stopped
-at the session's end in the pin access of detailed route, after global
-route had finished with no overflow. Its clock tree gave the same kind of
+at the session's end in iteration 0 of detailed route, after global route
+had finished with no overflow. Its clock tree gave the same kind of
 hold violation at 557 endpoints, the worst -203.3 ps into
 ``fb_l1_pf_id_reg[6]``, and the repair closed them with 614 buffers. Its
 slacks in the table are those of global route, the worst over both corners
