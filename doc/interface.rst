@@ -754,7 +754,7 @@ Prefetch identifier
      - 0
      - 0
 
-The reduced configuration of the layout (``MPF_SMALL``, ``synthesis.rst``)
+The reduced configurations (``MPF_SMALL`` and ``MPF_LAYOUT``, ``synthesis.rst``)
 has a narrower ``set`` and ``index``. Their fields keep the same low bit
 and the bits above them are 0.
 

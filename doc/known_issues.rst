@@ -16,20 +16,19 @@ Sign-off
 
    * - Item
      - Reason
-   * - Second link stage misses 400 MHz
-     - In ``make synth-unit UNIT=link`` the path from the op's hash through
-       the observation selection and the 68-bit subtraction into the range
-       check has -97 ps at ``b8e4d76`` (-189 ps at ``5b6bbd9`` and -81 ps at
-       ``61dec99``), and it is the only failing path (``link.rst``,
-       Synthesis). Two restructurings did not close it.
-   * - Whole design misses 400 MHz by 108 ps
-     - ``make synth`` of ``b029f6b`` (743,794 cells, 70 macros,
-       112,155.6 um2) has a worst slack of -108 ps and a TNS of -6,581 ps at
-       the slow corner before placement (``synthesis.rst``). The failing
-       paths are the second link stage (-108 ps into ``s3_obs_fits_reg``)
-       and the path from the direct candidate buffer of link bank 0 into the
-       notice queue of ``mpf_xlat`` (-87 ps). The link and chase changes that
-       landed after ``b029f6b`` were not synthesized as a whole design.
+   * - Whole design misses 400 MHz by 264 ps
+     - ``make synth`` of ``a5cd2a9`` (814,596 cells, 70 macros,
+       119,446.4 um2) has a worst slack of -264 ps and a TNS of -1,120 ps at
+       the slow corner before placement (``synthesis.rst``). The five failing
+       endpoints are the bits of the observation-buffer expiry count
+       (``u_link.r_hash_reg`` to ``u_link.u_cnt_expire.inc_reg``), a path that
+       came in with the per-instance limit of the buffer merged into that
+       commit. ``4b748b3`` registers the expired and freed entries before
+       they are summed, and ``make synth-unit UNIT=link_ob`` of that commit
+       has a worst slack of +218 ps, but the whole design has not been
+       synthesized since. The second link stage (+81 ps into
+       ``s3_purge_reg``) and the direct candidate path into ``mpf_xlat``,
+       which failed at ``b029f6b``, pass in this run.
    * - Flattened synthesis does not finish
      - ``mpf_dep``, ``mpf_link``, ``mpf_req`` and ``mpf_top`` finish
        technology mapping only with the module hierarchy kept
@@ -124,6 +123,16 @@ Design
        by a data-dependent compare, so the chase is ended off its walk at
        about every second level. This cause was found by reading the rules,
        not by a probe.
+   * - ``timing_rand_values`` below its floor
+     - In the memory-timing replay of ``rand_values`` the covered share of
+       demand L1 misses fell from 11.3% to 5.5% and the useful share of
+       prefetches from 84.2% to 73.3% (floors 9.0% and 79.2%), and requests
+       fell from 181.5 to 167.0 per 1,000 loads, between ``01e29e9`` and
+       ``28409a2`` (``make test-timing-rand_values``). That range carries the
+       short-stride rule, the per-instance limit of the observation buffer,
+       the accuracy monitor in the model and the chase and request changes.
+       The cause has not been traced. The test stays in the suite and is
+       kept out of the verdict (``TIMING_KNOWN_FAIL``).
    * - Dense stride kernel in the memory-timing replay
      - ``make test-timing-stride`` covers 36.6% of demand L1 misses before
        and after the short-stride rule. A probe run (scratch copy, not

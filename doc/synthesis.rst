@@ -289,6 +289,14 @@ does not depend on the port budgets. Runs marked H used
      - 70
      - 112,155.6
      - ``b029f6b``
+   * - ``mpf_top`` (H)
+     - -264
+     - -1,120
+     - -264
+     - 814,596
+     - 70
+     - 119,446.4
+     - ``a5cd2a9``
 
 The ``mpf_regs`` figures are for 40 counters, before counters 40 to 44 were
 added. The first ``mpf_top`` row is of the design before the stride, chase,
@@ -308,6 +316,35 @@ link bank 0 (``va_reg``) reaches the notice queue of ``mpf_xlat``
 (``data_reg``) 87 ps late (`Direct candidate path into mpf_xlat`_).
 Both paths were changed in the RTL after that run.
 
+The third ``mpf_top`` row is of ``a5cd2a9``, which carries the third-stage
+``beta_i`` sums of the link, the direct candidate flags into ``mpf_xlat``,
+the per-instance limit of the observation buffer, the round-robin word
+delivery of the read table and the short-stride candidates. Its Yosys step
+took 1 hour 57 minutes, the first 50 minutes of it on a machine loaded far
+beyond its cores. Both paths that failed at ``b029f6b`` pass: the second
+link stage has +81 ps (``ob_op_seq`` to ``s3_purge_reg`` of bank 0) and no
+path into the ``mpf_xlat`` queues is among the 20 worst. The only failing
+endpoints are the five bits of the observation-buffer expiry count in
+``mpf_link`` (-264 to -115 ps from ``r_hash_reg``, the record hash, through
+the buffer's write decision into ``u_cnt_expire.inc_reg``). The next 15
+endpoints have +81 to +88 ps. The expiry count is registered before it is
+summed at ``4b748b3``, a commit after this run (``link.rst``, Observation
+buffer), and the whole design has not been synthesized since.
+
+.. list-table:: 20 worst endpoints of ``make synth`` at ``a5cd2a9``, all in ``u_link``
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Slack (ps)
+     - Start and end
+   * - -264, -261, -258, -222, -115
+     - ``r_hash_reg[1]`` to ``u_cnt_expire.inc_reg[3]``, ``[4]``, ``[2]``,
+       ``[1]``, ``[0]``
+   * - +81, +88
+     - ``g_bank[0].u_bank.ob_op_seq[1]`` to ``s3_purge_reg[3]``, ``[4]``
+   * - +88 (13 endpoints)
+     - ``r_hash_reg[1]`` to ``u_ob.prod_hash_reg[1]``, bits 0 to 12
+
 Named paths
 ~~~~~~~~~~~
 
@@ -320,19 +357,19 @@ Named paths
    * - Path
      - Start and end
      - Unit run
-     - ``mpf_top`` run (``b029f6b``)
+     - ``mpf_top`` run (``b029f6b``, ``a5cd2a9``)
    * - Link compare-and-update loop
      - From the bank's write-back register (``wb_entry_reg``) through the
        forward multiplexer, slot match, slot choice, beta compare and ``Q``
        update, back into ``wb_entry_reg``
      - +1,166 (``61dec99``)
-     - +1,137
+     - +1,137, +958
    * - Dep lane bypass
      - From the dependence table (``dt_chain0_reg``, ``dt_chain1_reg``) and
        the lane fields of the input register, through the producer search
        across lanes and the selection network, into the table
      - +834 (``837e6a9``)
-     - +827
+     - +827, +859
 
 No unit run has a failing register-to-register path. The second link stage,
 which two restructurings had brought only to -81 ps, closes at +368 ps since

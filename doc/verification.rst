@@ -1549,8 +1549,10 @@ Results
      - Pass. All six control outputs are known in the 200 cycles after
        reset and at their specified levels.
 
-The synthesized netlist of the layout flow at ``MPF_SMALL`` is byte for byte
-the same as that of ``make gls-synth``, so the results above hold for it.
+The layout flow no longer builds ``mpf_top`` at ``MPF_SMALL``. It lays out
+the units one at a time, some at the ``MPF_LAYOUT`` sizes
+(``synthesis.rst``), and no unit netlist of the layout flow has been
+simulated.
 
 The other directed and chase tests were also run once on the RTL at
 ``MPF_SMALL`` to find the tests that fit (seed 7, not a make target). They do

@@ -10,8 +10,8 @@ static const struct {
   double covered;
   double useful;
 } floors[] = {
-    {"spmv", 69.1, 87.9},         {"spmv8", 80.0, 93.6},       {"colscan", 72.0, 76.2},
-    {"spmv8_rows", 83.3, 94.4},   {"list", 67.6, 95.0},        {"tree", 6.9, 95.0},
+    {"spmv", 83.6, 88.2},         {"spmv8", 86.6, 94.7},       {"colscan", 80.1, 77.7},
+    {"spmv8_rows", 85.3, 93.9},   {"list", 67.6, 95.0},        {"tree", 6.9, 95.0},
     {"hash", 48.6, 86.5},         {"isort", 3.7, 84.6},        {"stride", 31.6, 62.8},
     {"cyclic_lists", 62.8, -1.0}, {"null_lists", 35.9, 76.1},  {"rand_values", 9.0, 79.2},
     {"index_wrap", 36.6, 93.0},   {"noncanonical", 2.4, -1.0}, {"supervisor", 57.7, -1.0},

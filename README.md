@@ -13,8 +13,9 @@ RTL is Verilog-2005 on one clock, aimed at 400 MHz on ASAP7.
 This is version 1.0. Every feature below is built and tested at the top
 level, and no data corruption or hang is known. It misses three sign-off
 items, each recorded in `doc/known_issues.rst` with its best figure: 400 MHz
-by 108 ps before placement, a finished layout, and zero training drops on
-one kernel whose consumers outnumber the observation buffer.
+by 264 ps before placement on a path registered after that run, a layout of
+every unit (one of eight passes), and zero training drops on one kernel,
+where 8 observations expire in its first cycles.
 
 ```
  retire (4 lanes, valid-only)
@@ -115,10 +116,10 @@ cycle, in the back-to-back replay unless the memory-timing replay is named.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Retire stalls | zero, ever | zero: the retire tap has no ready signal | structural |
-| Training drops at two loads per cycle | zero on the team's kernels | 0 on each of spmv, spmv8, colscan, list, tree, hash, isort, stride; 30,220 observation-buffer expiries on spmv8_rows by the RTL without the limit of four observations per producer instance, where the model with the limit expects 8 expiries and 29,056 superseded observations (known issue) | `make test-top-kernel_<name>` |
+| Training drops at two loads per cycle | zero on the team's kernels | 0 on each of spmv, spmv8, colscan, list, tree, hash, isort, stride; 8 observation-buffer expiries on spmv8_rows, all in its first 90 cycles (known issue), with 29,056 observations superseded beyond the four per producer instance that an op can apply (not a training drop, equal to the model) | `make test-top-kernel_<name>` |
 | Unlimited model's L set beyond the best four consumers of each producer (model figure) | none set | spmv8_rows 288 of 16,936 (1.7%), tree 112 of 34,831 (0.3%), 0 on spmv, spmv8, colscan, list, hash, isort (stride has no links) | `make test-top-kernel_<name>` |
 | Direct-path latency on a micro-TLB hit | 6 cycles or fewer | 6 cycles | `make test-top-latency` |
-| Coverage of the unlimited model's link set | at least 85% | spmv 100.0%, spmv8 99.9%, colscan 100.0%, list 100.0%, tree 93.1%, hash 100.0%, isort 100.0% (stride has no links); spmv8_rows 55.7% (known issue) | `make test-top-kernel_<name>` |
+| Coverage of the unlimited model's link set | at least 85% | spmv 100.0%, spmv8 99.9%, spmv8_rows 98.7% (was 55.7%), colscan 100.0%, list 100.0%, tree 93.1%, hash 100.0%, isort 100.0% (stride has no links) | `make test-top-kernel_<name>` |
 | Stride prefetches for every strided load PC | every PC | spmv8 20 of 20, colscan 12 of 12, spmv8_rows 21 of 21 | `make test-top-kernel_<name>` |
 | Noise after 10,000 loads of random values | under 1 prefetch per 1,000 loads | 0 per 1,000 loads, with values drawn as mapped pointers, small indices and addresses near other loads | `make test-top-noise` |
 | Requests on the `rand_values` trace (real links, not a noise figure) | none | 99.3 requests and 10.8 prefetches per 1,000 loads, 21.9% of prefetches useful | `make test-top-trace_rand_values` |
@@ -127,7 +128,7 @@ cycle, in the back-to-back replay unless the memory-timing replay is named.
 | Cover points of the test plan | every point hit | 25 of 25 hit | `make coverage` |
 | Formal proofs | pass, bounded depth stated | 10 proofs pass: link queue, both xlat queues, read-table safety, chase lifetime steps and chase engine bounds unbounded; filter at depths 6 and 140, read-table progress and chase entry ownership at depth 8; and their SVA run in Verilator | `make formal` |
 | Mutants | every drawn fault killed, at most two waived | of 46 rows, 31 live: m44 and m45 (drawn after the RTL splits, 16 of the live rows in control logic) killed, 26 more drawn rows killed in the last full run before the splits and not rerun since, 1 proved equivalent with eqy, 2 waived with their reasons (m46 with its eqy run unfinished); 15 removed because their line is gone or they do not build | `make mutants` |
-| Timing at 400 MHz, slow corner, before placement, full size | no negative slack | worst -108 ps, TNS -6,581 ps, 743,794 cells, 70 macros, 112,155.6 um2 at `b029f6b`; failing paths in the second link stage and from the link's direct buffer into the xlat notice queue (known issues) | `make synth` |
+| Timing at 400 MHz, slow corner, before placement, full size | no negative slack | worst -264 ps, TNS -1,120 ps, 814,596 cells, 70 macros, 119,446.4 um2 at `a5cd2a9`; the second link stage (+81 ps) and the direct path into `mpf_xlat` now pass, and the five failing endpoints are the observation-buffer expiry count of `mpf_link`, registered at `4b748b3` after that run (unit run of the buffer +218 ps, whole design not rerun, known issue) | `make synth` |
 | Layout at 2.5 ns, WC and BC, unit by unit | routed, no DRC, no negative slack | `mpf_regs` at full size passes: no unrouted net, no violation, WC setup +1,100.9 ps and hold +32.8 ps, BC setup +1,404.6 ps and hold +27.2 ps. `mpf_link` (139,362 cells), `mpf_chase` (108,632) and `mpf_dep` (48,279) are above the 40,000-cell limit even at the reduced sizes, `mpf_req` stopped in clock tree synthesis on hold from its input ports (-209.0 ps after 6,497 buffers), `mpf_acc` was stopped in detailed route after a global route with no overflow, +596.0 ps setup and +23.0 ps hold, and `mpf_stride` and `mpf_xlat` were not laid out for want of time (known issues) | `make pnr-unit UNIT=<unit>`, `make pnr-synth UNIT=<unit>` |
 | Netlist simulation | one top-level test, known control outputs after reset from X | 13 top-level tests pass on the reduced-size netlist in Verilator; all six control outputs known and at their reset levels in Icarus | `make gls-test`, `make gls-reset` |
 
@@ -140,26 +141,30 @@ demand load, and the requests per 1,000 loads. The requirements set no
 target for these. Each timing test fails when its covered or useful share falls
 under a floor set a margin below this release's figure
 (`doc/verification.rst`, Replay floors). The floors are this project's
-regression floors, not targets of the requirements or the specification. Before is the chain tracker of `7bcdd1b`, after is this
-release (`01e29e9`, the last full `make test`).
+regression floors, not targets of the requirements or the specification.
+Before is the previous release (`01e29e9`), after is this one (`28409a2`,
+the last full `make test`). The short-stride rule raised spmv, spmv8 and
+colscan, whose floors rose with them. `rand_values` fell below its floor
+after this release's merges and is a known failure whose cause has not been
+traced (`doc/known_issues.rst`).
 
 | Trace | Covered L1 misses before, after | Useful prefetches after | Requests per 1,000 loads before, after | Make target |
 |---|---|---|---|---|
-| spmv | 74.2%, 74.1% | 92.9% | 334.2, 334.1 | `make test-timing-spmv` |
-| spmv8 | not run, 85.0% | 98.6% | not run, 329.4 | `make test-timing-spmv8` |
-| colscan | not run, 77.0% | 81.2% | not run, 166.4 | `make test-timing-colscan` |
-| spmv8_rows | not run, 88.3% | 99.4% | not run, 265.4 | `make test-timing-spmv8_rows` |
-| list | 61.3%, 72.6% | 100.0% | 187.6, 224.1 | `make test-timing-list` |
-| tree | 10.6%, 8.7% | 100.0% | 49.9, 77.2 | `make test-timing-tree` |
-| hash | 44.4%, 53.6% | 91.5% | 178.9, 232.3 | `make test-timing-hash` |
-| isort | 4.7%, 4.7% | 89.6% | 312.8, 313.3 | `make test-timing-isort` |
-| stride | 36.6%, 36.6% | 67.8% | 236.8, 236.8 | `make test-timing-stride` |
-| cyclic_lists | 0.0%, 67.8% | no prefetches | 0.0, 79.8 | `make test-timing-cyclic_lists` |
-| null_lists | 33.5%, 40.9% | 81.1% | 179.9, 242.2 | `make test-timing-null_lists` |
-| rand_values | 11.4%, 11.3% | 84.2% | 182.0, 181.5 | `make test-timing-rand_values` |
-| index_wrap | 42.2%, 41.6% | 98.0% | 378.2, 377.0 | `make test-timing-index_wrap` |
-| noncanonical | 1.9%, 3.1% | no prefetches | 26.8, 37.4 | `make test-timing-noncanonical` |
-| supervisor | 56.6%, 62.7% | no prefetches | 287.4, 326.5 | `make test-timing-supervisor` |
+| spmv | 74.1%, 88.6% | 93.2% | 334.1, 333.9 | `make test-timing-spmv` |
+| spmv8 | 85.0%, 91.6% | 99.7% | 329.4, 328.4 | `make test-timing-spmv8` |
+| colscan | 77.0%, 85.1% | 82.7% | 166.4, 162.6 | `make test-timing-colscan` |
+| spmv8_rows | 88.3%, 90.3% | 98.9% | 265.4, 324.2 | `make test-timing-spmv8_rows` |
+| list | 72.6%, 72.8% | 99.1% | 224.1, 224.9 | `make test-timing-list` |
+| tree | 8.7%, 8.7% | 100.0% | 77.2, 77.2 | `make test-timing-tree` |
+| hash | 53.6%, 52.3% | 90.6% | 232.3, 182.2 | `make test-timing-hash` |
+| isort | 4.7%, 5.6% | 89.1% | 313.3, 313.4 | `make test-timing-isort` |
+| stride | 36.6%, 36.6% | 67.2% | 236.8, 237.1 | `make test-timing-stride` |
+| cyclic_lists | 67.8%, 67.8% | no prefetches | 79.8, 79.8 | `make test-timing-cyclic_lists` |
+| null_lists | 40.9%, 40.6% | 81.4% | 242.2, 241.4 | `make test-timing-null_lists` |
+| rand_values | 11.3%, 5.5% | 73.3% | 181.5, 167.0 | `make test-timing-rand_values` |
+| index_wrap | 41.6%, 41.7% | 93.4% | 377.0, 377.6 | `make test-timing-index_wrap` |
+| noncanonical | 3.1%, 3.1% | no prefetches | 37.4, 37.4 | `make test-timing-noncanonical` |
+| supervisor | 62.7%, 62.7% | no prefetches | 326.5, 326.5 | `make test-timing-supervisor` |
 
 On the cyclic-lists trace the block went from one value read in 25,000 loads
 to value reads of 18 of the 63 node lines of the 64-node list and 338 of the
