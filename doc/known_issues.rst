@@ -131,8 +131,14 @@ Design
        ``28409a2`` (``make test-timing-rand_values``). That range carries the
        short-stride rule, the per-instance limit of the observation buffer,
        the accuracy monitor in the model and the chase and request changes.
-       The cause has not been traced. The test stays in the suite and is
-       kept out of the verdict (``TIMING_KNOWN_FAIL``).
+       A build of ``3182aa9`` with ``mpf_stride_cand.v`` of ``1121e36``, the
+       candidate module before the short-stride rule (scratch copy, not
+       kept), covers 11.3% again with 83.8% useful, so the short-stride rule
+       causes the fall. With the rule, stride prefetches rise from 2,098 to
+       2,954 and value reads fall from 1,995 to 805. How the line-distance
+       targets take the value reads away has not been traced. The test
+       stays in the suite and is kept out of the verdict
+       (``TIMING_KNOWN_FAIL``).
    * - Dense stride kernel in the memory-timing replay
      - ``make test-timing-stride`` covers 36.6% of demand L1 misses before
        and after the short-stride rule. A probe run (scratch copy, not

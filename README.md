@@ -145,8 +145,8 @@ regression floors, not targets of the requirements or the specification.
 Before is the previous release (`01e29e9`), after is this one (`28409a2`,
 the last full `make test`). The short-stride rule raised spmv, spmv8 and
 colscan, whose floors rose with them. `rand_values` fell below its floor
-after this release's merges and is a known failure whose cause has not been
-traced (`doc/known_issues.rst`).
+with the short-stride rule, whose line-distance targets cost it most of its
+value reads, and is a known failure (`doc/known_issues.rst`).
 
 | Trace | Covered L1 misses before, after | Useful prefetches after | Requests per 1,000 loads before, after | Make target |
 |---|---|---|---|---|
