@@ -32,6 +32,14 @@ PNR_CORES ?= 4
 PNR_FLOW = $(SYN_FLOW) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
 PNR_UNITS = regs link chase req dep stride xlat acc
 
+# clock insertion delay (ps) at the flops of other units that launch and
+# capture a unit's ports (syn/constraints.sdc, unit runs). The clock tree of
+# the mpf_req layout put 316 ps at its input flops (doc/synthesis.rst), and
+# the tree of the whole block, which drives the flops of the other units, is
+# no shallower, so 250 ps credits a port's hold check with less latency than
+# its launching flop has
+PNR_IO_LATENCY ?= 250
+
 # full size below about 40,000 cells, the MPF_LAYOUT sizes of rtl/mpf_defs.vh above
 PNR_SIZE_dep = reduced
 PNR_SIZE_stride = reduced
@@ -62,8 +70,8 @@ pnr-unit:
 
 PNR_UNIT = $(patsubst mpf_%,%,$(UNIT))
 PNR_UNIT_SIZE = $(call pnr_size,$(PNR_UNIT))
-PNR_UNIT_FLOW = $(PNR_FLOW) DESIGN_NAME=$(UNIT_TOP) FLOW_VARIANT=$(PNR_UNIT_SIZE) \
-	LAYOUT=$(if $(filter reduced,$(PNR_UNIT_SIZE)),1,0)
+PNR_UNIT_FLOW = MPF_IO_LATENCY=$(PNR_IO_LATENCY) $(PNR_FLOW) DESIGN_NAME=$(UNIT_TOP) \
+	FLOW_VARIANT=$(PNR_UNIT_SIZE) LAYOUT=$(if $(filter reduced,$(PNR_UNIT_SIZE)),1,0)
 
 pnr-layout:
 	@test -n "$(filter full reduced,$(PNR_UNIT_SIZE))" || { echo "pnr: no size for $(UNIT)"; exit 1; }
