@@ -105,9 +105,20 @@ nearly every flop, and synthesis leaves that net unbuffered, so its slew
 before placement means nothing. It is timed in layout once ``repair_design``
 has built its buffer tree.
 
-In a unit run the same SDC applies to the unit's ports. Those ports face other
-units, not the core, so the unit figures are a guide and only the
-``mpf_top`` run times the block as it is integrated.
+In a unit run the same port delays apply to the unit's ports, but those
+ports face flops of other units on the same clock tree. Once the unit's own
+clock is propagated, its flops see the tree's insertion delay, while a port
+delay measured from an ideal clock edge gives the launching flop none, so
+every input-to-flop path would need that delay in hold buffers. The layout
+targets therefore set ``MPF_IO_LATENCY`` (``PNR_IO_LATENCY`` in
+``syn/syn.mk``, 250 ps), and the SDC then times every port against a virtual
+clock ``clk_io`` with that clock latency. The figure is below the 316 ps
+insertion delay that the clock tree of an earlier ``mpf_req`` layout gave
+its input flops, so no port is credited with more latency than a launching
+flop on the block's tree has. ``make synth`` and ``make synth-unit`` do not
+set it, and ``mpf_top`` is always timed against ``clk`` with the delays in
+the table. The unit figures remain a guide, and only the ``mpf_top`` run
+times the block as it is integrated.
 
 Memories and macros
 -------------------
