@@ -111,14 +111,17 @@ clock is propagated, its flops see the tree's insertion delay, while a port
 delay measured from an ideal clock edge gives the launching flop none, so
 every input-to-flop path would need that delay in hold buffers. The layout
 targets therefore set ``MPF_IO_LATENCY`` (``PNR_IO_LATENCY`` in
-``syn/syn.mk``, 250 ps), and the SDC then times every port against a virtual
-clock ``clk_io`` with that clock latency. The figure is below the 316 ps
-insertion delay that the clock tree of an earlier ``mpf_req`` layout gave
-its input flops, so no port is credited with more latency than a launching
-flop on the block's tree has. ``make synth`` and ``make synth-unit`` do not
-set it, and ``mpf_top`` is always timed against ``clk`` with the delays in
-the table. The unit figures remain a guide, and only the ``mpf_top`` run
-times the block as it is integrated.
+``syn/syn.mk``, 150 ps), which the SDC adds to every input delay and takes
+from every output delay. The latency is applied to the delays as numbers,
+because the flow propagates every clock after clock tree synthesis, a virtual
+clock included, and a latency set on a clock would be lost. The ``mpf_acc``
+layout of this release built a four-level tree with 155 ps of insertion
+delay at its flops at the fast corner, where hold is checked, and the tree of
+the whole block is deeper, so 150 ps does not credit a port with more
+latency than its launching flop has. ``make synth`` and ``make synth-unit``
+do not set it, and ``mpf_top`` is always timed with the delays in the table.
+The unit figures remain a guide, and only the ``mpf_top`` run times the
+block as it is integrated.
 
 Memories and macros
 -------------------

@@ -33,12 +33,11 @@ PNR_FLOW = $(SYN_FLOW) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
 PNR_UNITS = regs link chase req dep stride xlat acc
 
 # clock insertion delay (ps) at the flops of other units that launch and
-# capture a unit's ports (syn/constraints.sdc, unit runs). The clock tree of
-# the mpf_req layout put 316 ps at its input flops (doc/synthesis.rst), and
-# the tree of the whole block, which drives the flops of the other units, is
-# no shallower, so 250 ps credits a port's hold check with less latency than
-# its launching flop has
-PNR_IO_LATENCY ?= 250
+# capture a unit's ports (syn/constraints.sdc, unit runs). The mpf_acc layout
+# has a four-level tree with 155 ps at its flops at the fast corner, where hold
+# is checked, and the tree of the whole block is deeper, so 150 ps never
+# credits a port with more latency than its launching flop has
+PNR_IO_LATENCY ?= 150
 
 # full size below about 40,000 cells, the MPF_LAYOUT sizes of rtl/mpf_defs.vh above
 PNR_SIZE_dep = reduced
