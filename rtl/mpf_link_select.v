@@ -62,7 +62,7 @@ module mpf_link_select (
       obs_apply_c[c] = obs_valid[c] && hit && obs_stamp[c*TW+:TW] == last_stamp;
     end
 
-    // every other visible observation of this producer is stale, an unpaired
+    // every visible observation that is not applied is purged, an unpaired
     // self-observation included, and the applied ones sit in distinct
     // candidate entries, so counting them is enough
     cand_count = 5'd0;
@@ -74,15 +74,15 @@ module mpf_link_select (
     end
     cand_count = cand_count + {4'd0, self_valid && !obs_apply_c[0]};
 
-    // an op that misses its tag leaves the OB as it is, but loses its own
-    // observation, which travels with it
-    purge_c = !op ? 5'd0 : hit ? cand_count : {4'd0, self_valid};
+    // an op that misses its tag purges all it sees, because no later op could
+    // apply an observation older than its record
+    purge_c = op ? cand_count : 5'd0;
   end
 
   assign obs_apply = obs_apply_c;
   assign obs_hash = obs_hash_c;
   assign obs_va = obs_va_c;
   assign purge_count = purge_c;
-  assign ob_remove = (op && hit) ? ob_cand : {(N + 1) {1'b0}};
+  assign ob_remove = op ? ob_cand : {(N + 1) {1'b0}};
 
 endmodule

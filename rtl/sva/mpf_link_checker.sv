@@ -39,7 +39,11 @@ module mpf_link_checker #(
 
     input wire [`MPF_OB_ENTRIES-1:0] ob_valid,
     input wire [`MPF_OB_ENTRIES-1:0] ob_stale,
-    input wire [`MPF_OB_ENTRIES*`MPF_OB_ENTRIES-1:0] ob_older
+    input wire [`MPF_OB_ENTRIES*`MPF_OB_ENTRIES-1:0] ob_older,
+
+    input wire [1:0] s2_op,
+    input wire [2*(`MPF_OB_ENTRIES+1)-1:0] ob_cand,
+    input wire [2*(`MPF_OB_ENTRIES+1)-1:0] ob_remove
 );
 
   localparam integer BW = `MPF_BETA_W;
@@ -176,6 +180,15 @@ module mpf_link_checker #(
       ob_valid, ob_stale, ob_older
   ));
 
+  // an op frees every observation it sees, whether its tag matches or not
+  a_ob_free_0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ob_remove[0+:`MPF_OB_ENTRIES+1] == (s2_op[0] ? ob_cand[0+:`MPF_OB_ENTRIES+1] : '0));
+  a_ob_free_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ob_remove[`MPF_OB_ENTRIES+1+:`MPF_OB_ENTRIES+1] ==
+                   (s2_op[1] ? ob_cand[`MPF_OB_ENTRIES+1+:`MPF_OB_ENTRIES+1] : '0));
+
 endmodule
 
 bind mpf_link mpf_link_checker u_link_checker (
@@ -215,5 +228,8 @@ bind mpf_link mpf_link_checker u_link_checker (
     }),
     .ob_valid(u_ob.valid_reg),
     .ob_stale(u_ob.stale_reg),
-    .ob_older(u_ob.older_flat)
+    .ob_older(u_ob.older_flat),
+    .s2_op({g_bank[1].u_bank.s2_op, g_bank[0].u_bank.s2_op}),
+    .ob_cand(ob_cand),
+    .ob_remove(ob_remove)
 );

@@ -327,7 +327,11 @@ class Model {
       e.stamp = r.stamp;
       e.hyst = confident;
     } else if (!cands.empty()) {
-      // a self-observation travels with the op, so a miss loses it (R4-3)
+      // a miss applies nothing and purges every observation it sees, its own
+      // self-observation included
+      for (int i = (int)ob.size() - 1; i >= 0; i--)
+        if (ob[i].prod_hash == r.hash) ob.erase(ob.begin() + i);
+      cnt.purge += ob_cands;
       if (self) cnt.purge++;
       if (e.valid && e.hyst) {
         e.hyst = false;

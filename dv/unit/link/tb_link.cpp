@@ -1205,6 +1205,75 @@ static int test_ob_expire(Bench &bench) {
   return c.fails;
 }
 
+// an op that misses frees the observations it sees, and the writes after it
+// find free entries in a buffer that was full
+static int test_miss_purge(Bench &bench) {
+  Check c{"purge by a missing op"};
+  Config cfg = base_config();
+  bench.reset(cfg);
+  Model m;
+  m.cfg = cfg;
+  Program p;
+  const uint16_t p2 = P ^ 0x2a00;  // same index as P, other tag
+  auto silent_hash = [](int i) { return uint16_t(0x2400 + 0x13 * i); };
+  auto silent_stamp = [](int i) { return uint16_t(0x300 + i); };
+  auto silent = [&](int i) {
+    p.consumer(uint16_t(0x61c0 + i), 0x500000 + 0x40 * i, silent_hash(i), silent_stamp(i));
+  };
+  const uint16_t cons[4] = {C, 0x4566, 0x456a, 0x456e};
+
+  // four observations of P's first instance and twelve of silent producers fill the buffer
+  uint16_t s = p.producer(P, 0x9000, 0x40000000);
+  p.cycle();
+  for (int i = 0; i < 4; i++) p.consumer(cons[i], 0x40000018 + 0x100 * i, P, s);
+  for (int i = 0; i < 12; i++) silent(i);
+  p.gap(2);
+
+  // P's next op allocates and frees the four; a consumer in its own group and
+  // three observations of the next cycle take their places
+  s = p.producer(P, 0x9008, 0x40000040);
+  p.consumer(C, 0x40000058, P, s);
+  p.cycle();
+  for (int i = 12; i < 15; i++) silent(i);
+  p.gap(2);
+
+  // P trains on C until it is confident
+  for (int i = 2; i < 7; i++) {
+    s = p.producer(P, 0x9000 + 8 * i, 0x40000000 + 0x40 * i);
+    p.cycle();
+    p.consumer(C, 0x40000018 + 0x40 * i, P, s);
+    p.gap(2);
+  }
+  p.producer(P, 0x9038, 0x400001c0);
+  p.gap(2);
+
+  // an op of p2 on P's confident entry only clears the hysteresis bit and
+  // frees the observation it sees, which the observation in its group replaces
+  s = p.producer(p2, 0x9100, 0x50000000);
+  p.cycle();
+  p.consumer(D, 0x50000020, p2, s);
+  p.gap(2);
+  p.producer(p2, 0x9108, 0x50000040);
+  silent(15);
+  p.gap(2);
+
+  // every silent producer still finds its observation, allocates and frees it
+  for (int i = 0; i < 16; i++) {
+    p.producer(silent_hash(i), 0x700000 + 0x40 * i, 0x1000 + i);
+    p.gap(2);
+  }
+  feed(m, p);
+  bench.run(p);
+  compare(c, bench, m);
+  c.expect(m.cnt.purge == 21 && m.cnt.expire == 0 && m.cnt.allocated == 17, "reference counts",
+           m.cnt.purge, 21);
+  c.expect(bench.got_cnt.purge == 21, "DROP_OB_PURGE", bench.got_cnt.purge, 21);
+  c.expect(bench.got_cnt.expire == 0, "DROP_OB_EXPIRE", bench.got_cnt.expire, 0);
+  c.expect(bench.got_cnt.allocated == 17, "allocations", bench.got_cnt.allocated, 17);
+  c.expect(!bench.got[1].cand.empty(), "no candidate of the trained producer");
+  return c.fails;
+}
+
 struct Producer {
   uint16_t hash;
   bool self;
@@ -1353,6 +1422,7 @@ int main(int argc, char **argv) {
       {"context_switch", test_context_switch}, {"switch_drain", test_switch_drain},
       {"random", test_random},
       {"ob_expire", test_ob_expire},
+      {"miss_purge", test_miss_purge},
   };
   int passed = 0, failed = 0;
   for (auto &t : tests) {

@@ -42,15 +42,15 @@ module tb_ob;
   logic [L*S*HW-1:0] sel_cons_hash;
   logic [L*S*VW-1:0] sel_va;
   logic [L*C-1:0] remove;
-  logic [L-1:0] hit = '0;
 
   logic [4:0] expire_count;
   logic [1:0] superseded;
 
   always #5 clk = ~clk;
 
+  // every op frees what it sees, whether its tag matches or not
   always_comb begin
-    for (int b = 0; b < L; b++) remove[b*C+:C] = hit[b] ? cand_vec[b*C+:C] : '0;
+    for (int b = 0; b < L; b++) remove[b*C+:C] = op_valid[b] ? cand_vec[b*C+:C] : '0;
   end
 
   mpf_link_ob #(
@@ -108,6 +108,7 @@ module tb_ob;
   obs_t model[$];
   longint model_expired;
   longint model_superseded;
+  longint model_freed;
 
   function automatic void model_write(obs_t o);
     int count = 0;
@@ -135,7 +136,12 @@ module tb_ob;
   endfunction
 
   function automatic void model_remove(logic [HW-1:0] hash);
-    for (int i = model.size() - 1; i >= 0; i--) if (model[i].hash == hash) model.delete(i);
+    for (int i = model.size() - 1; i >= 0; i--) begin
+      if (model[i].hash == hash) begin
+        model.delete(i);
+        model_freed++;
+      end
+    end
   endfunction
 
   // the RTL entries in age order
@@ -200,7 +206,6 @@ module tb_ob;
     seq <= seq + 1'b1;
     stg_valid <= '0;
     op_valid <= '0;
-    hit <= '0;
     look_queued <= '0;
     ctx_switch <= 1'b0;
     #1;
@@ -227,21 +232,19 @@ module tb_ob;
   endtask
 
   // an op of the bank that sees every entry written before this cycle
-  task automatic op(int bank, logic [HW-1:0] hash, bit hits, bit queued = 1'b0, bit current = 1'b1);
+  task automatic op(int bank, logic [HW-1:0] hash, bit queued = 1'b0, bit current = 1'b1);
     op_valid[bank] = 1'b1;
     op_current[bank] = current;
     op_hash[bank*HW+:HW] = hash;
     op_seq[bank*SEQ_W+:SEQ_W] = seq;
     op_lane[bank] = 1'b0;
     op_group[bank] = !queued;
-    hit[bank] = hits;
   endtask
 
   task automatic reset_unit();
     rst_n = 1'b0;
     stg_valid = '0;
     op_valid = '0;
-    hit = '0;
     look_queued = '0;
     ctx_switch = 1'b0;
     repeat (2) @(posedge clk);
@@ -250,6 +253,7 @@ module tb_ob;
     model = {};
     model_expired = 0;
     model_superseded = 0;
+    model_freed = 0;
     expired_total = 0;
     superseded_total = 0;
   endtask
@@ -361,23 +365,52 @@ module tb_ob;
     fill(Q, 10'd1, 12, 16'h100, 1'b1);
     o = make_obs(P, 10'd7, 16'h2ff);
     stage(0, o);
-    op(0, P, 1'b1);
+    op(0, P);
     model_remove(P);
     model_write(o);
     step();
     compare_entries("freed in the write cycle");
     expect_counts("freed in the write cycle", 0, 0);
 
-    // a missing op frees nothing, so the next one supersedes
+    // the same with three entries left by the write of that cycle
     fill(P, 10'd7, 3, 16'h210);
     o = make_obs(P, 10'd7, 16'h2fe);
     stage(0, o);
-    op(0, P, 1'b0);
+    op(0, P);
+    model_remove(P);
     model_write(o);
     step();
-    compare_entries("op missed");
-    expect_counts("op missed", 0, 1);
+    compare_entries("three freed");
+    expect_counts("three freed", 0, 0);
     finish_case("freed_same_cycle");
+  endtask
+
+  // an op frees its producer's entries in a full buffer, and the four writes after it
+  // take free entries
+  task automatic case_freed_then_full();
+    obs_t a;
+    obs_t b;
+    reset_unit();
+    fill(P, 10'd7, 4, 16'h200);
+    fill(Q, 10'd1, 12, 16'h100, 1'b1);
+    op(0, P);
+    model_remove(P);
+    step();
+    for (int k = 0; k < 2; k++) begin
+      a = make_obs(R, 10'(20 + k), 16'h300);
+      b = make_obs(T, 10'(3 + k), 16'h400);
+      stage(0, a);
+      stage(1, b);
+      model_write(a);
+      model_write(b);
+      step();
+    end
+    compare_entries("freed, full again");
+    expect_counts("freed, full again", 0, 0);
+    fill(R, 10'd30, 1, 16'h310);
+    compare_entries("one more");
+    expect_counts("one more", 1, 0);
+    finish_case("freed_then_full");
   endtask
 
   // the oldest entry is both lane 1's replacement and lane 0's expiry
@@ -444,7 +477,7 @@ module tb_ob;
     expect_counts("live entry expires", 5, 0);
     finish_case("switch_give_way");
 
-    // the queued op reaches its second stage: it is no longer waited for
+    // two ops wait across a switch, and a second switch frees the stale entries
     reset_unit();
     fill(P, 10'd7, 2, 16'h200);
     look_hash[0+:HW] = P;
@@ -454,13 +487,9 @@ module tb_ob;
     look_queued[1] = 1'b1;
     ctx_switch = 1'b1;
     step();
-    op(0, P, 1'b0, 1'b1, 1'b0);
-    step();
     for (int i = 0; i < N; i++)
-      if (dut.valid_reg[i] && dut.queued_reg[i] != 6'd1)
-        fail($sformatf("entry %0d op count %0d after one of two ops", i, dut.queued_reg[i]));
-
-    // a second switch frees them while the second op still waits
+      if (dut.valid_reg[i] && dut.queued_reg[i] != 6'd2)
+        fail($sformatf("entry %0d op count %0d after two pushes", i, dut.queued_reg[i]));
     ctx_switch = 1'b1;
     step();
     expect_counts("second switch", 2, 0);
@@ -475,7 +504,26 @@ module tb_ob;
     expect_counts("switch without ops", 2, 0);
     finish_case("switch_free");
 
-    // the last waiting op reaches its second stage, misses, and its entry gives way in that cycle
+    // the first op of the old generation frees the stale entries it sees, so
+    // nothing is left for the second op or for the next switch
+    reset_unit();
+    fill(P, 10'd7, 2, 16'h200);
+    look_hash[0+:HW] = P;
+    look_queued[0]   = 1'b1;
+    step();
+    look_hash[HW+:HW] = P;
+    look_queued[1] = 1'b1;
+    ctx_switch = 1'b1;
+    step();
+    op(0, P, 1'b1, 1'b0);
+    step();
+    if (dut.valid_reg != '0) fail("op of the old generation leaves its stale entries");
+    ctx_switch = 1'b1;
+    step();
+    expect_counts("switch after the op", 0, 0);
+    finish_case("switch_op_frees");
+
+    // the last waiting op frees its stale entries in the cycle a write needs a place
     reset_unit();
     fill(P, 10'd7, 2, 16'h200);
     look_hash[0+:HW] = P;
@@ -485,33 +533,34 @@ module tb_ob;
     fill(Q, 10'd1, 14, 16'h100, 1'b1);
     expect_counts("buffer full", 0, 0);
     stage(0, make_obs(R, 10'd20, 16'h300));
-    op(0, P, 1'b0, 1'b1, 1'b0);
+    op(0, P, 1'b1, 1'b0);
     step();
     expect_counts("op in its second stage", 0, 0);
     fill(R, 10'd21, 1, 16'h301);
     expect_counts("op gone", 0, 0);
+    if ((dut.valid_reg & dut.stale_reg) != '0) fail("stale entries left");
     finish_case("switch_last_op");
   endtask
 
   // random groups and ops against the list model, without switches
   task automatic case_random();
-    logic [HW-1:0] hashes[4] = '{P, Q, R, T};
+    logic [HW-1:0] hashes[8] = '{P, Q, R, T, 16'h050a, 16'h060c, 16'h070e, 16'h0810};
     reset_unit();
     for (int cycle = 0; cycle < 20000; cycle++) begin
       obs_t o[L];
       for (int b = 0; b < L; b++) begin
-        if ($urandom_range(3) != 0) begin
-          logic [HW-1:0] h = hashes[$urandom_range(3)];
-          op(h[1], h, 1'($urandom_range(1)));
+        if ($urandom_range(3) == 0) begin
+          logic [HW-1:0] h = hashes[$urandom_range(7)];
+          op(h[1], h);
         end
       end
       for (int b = 0; b < L; b++) begin
-        if (op_valid[b] && hit[b]) model_remove(op_hash[b*HW+:HW]);
+        if (op_valid[b]) model_remove(op_hash[b*HW+:HW]);
       end
       for (int lane = 0; lane < L; lane++) begin
         if ($urandom_range(4) != 0) begin
           o[lane] =
-              make_obs(hashes[$urandom_range(3)], 10'($urandom_range(1)), 16'($urandom_range(5)));
+              make_obs(hashes[$urandom_range(7)], 10'($urandom_range(1)), 16'($urandom_range(5)));
           stage(lane, o[lane]);
           model_write(o[lane]);
         end
@@ -522,7 +571,10 @@ module tb_ob;
     end
     compare_entries("end");
     expect_counts("random", model_expired, model_superseded);
-    $display("  random: %0d expired, %0d superseded", model_expired, model_superseded);
+    if (model_expired == 0 || model_superseded == 0 || model_freed == 0)
+      fail("random traffic left a rule unused");
+    $display("  random: %0d expired, %0d superseded, %0d freed by ops", model_expired,
+             model_superseded, model_freed);
     finish_case("random");
   endtask
 
@@ -530,6 +582,7 @@ module tb_ob;
     case_two_lanes();
     case_fifth_full();
     case_freed_same_cycle();
+    case_freed_then_full();
     case_replace_lost();
     case_switch();
     case_random();
