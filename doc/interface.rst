@@ -876,8 +876,9 @@ counter indices and offsets are in ``registers.rst``.
        observation lost at a context switch while an op of its producer is
        queued (`Link table`_).
    * - ``DROP_OB_PURGE``
-     - Observation of an older producer instance purged, or self-observation
-       of an op whose tag misses.
+     - Observation of an older producer instance purged by an op whose tag
+       matches, or any observation, the self-observation included, seen by an
+       op whose tag misses.
    * - ``DROP_LINK_QUEUE``
      - Link op queue full.
    * - ``DROP_FLIP``

@@ -295,11 +295,14 @@ On a tag mismatch (or an invalid entry) with at least one candidate
 observation, a valid entry with the hysteresis bit set only clears the bit.
 Otherwise the entry is allocated (``LINKS_ALLOCATED``): tag, value and stamp
 of the record, ``K = 1``, hysteresis 0, all slots invalid, and the pending-K
-and proven flags of the index cleared. An allocation applies nothing and
-leaves the OB as it is. A self-observation carried by a mismatching op, which
-allocates the entry or only clears the hysteresis bit, is lost with the op and
-counted as ``DROP_OB_PURGE``. Without a candidate observation a mismatching op
-changes nothing.
+and proven flags of the index cleared. In both cases the op applies nothing
+and purges every candidate observation, its self-observation and all the
+visible OB observations of its hash, each counted as ``DROP_OB_PURGE``. Its
+OB entries are freed at the end of its second stage, as for a tag match. None
+of these observations could be applied later. Each was made by a record older
+than the op's own, so its stamp is older than the one an allocated entry
+takes, and an entry that keeps its tag belongs to another producer. Without a
+candidate observation a mismatching op changes nothing.
 
 Predictions
 ~~~~~~~~~~~
@@ -526,9 +529,9 @@ Event counts
      - Observation given up for a newer one of the same producer instance
        beyond four (up to 2 per cycle)
    * - ``DROP_OB_PURGE``
-     - Visible observation or self-observation of a hit producer that was
-       not applied, self-observation of an op whose tag misses, and applied
-       observation left without a slot
+     - Visible observation or self-observation that an op did not apply
+       (every one of an op whose tag misses), and applied observation left
+       without a slot
    * - ``DROP_LINK_QUEUE``
      - Producer op dropped at a full bank queue
    * - ``OBS_RECOGNIZED``
@@ -573,9 +576,8 @@ The subtraction moved out of the second stage, which it shared with the OB
 selection, into the third. The selection did not move into the first stage
 instead, beside the table read, although the op's hash is known there. An op
 frees the OB entries it applies or purges at the end of its second stage, by
-their index in the OB, and only on a tag hit, which the table read gives in
-that stage. A selection made a cycle earlier would name entries by indices
-that the buffer's writes of that cycle may already have given to other
+their index in the OB. A selection made a cycle earlier would name entries by
+indices that the buffer's writes of that cycle may already have given to other
 observations: the observations of the previous retire group are written then,
 and each may replace an entry, take a freed one or expire the oldest, and the
 bank does not see where they go. A bypassed op also needs exactly those
@@ -703,7 +705,8 @@ event counts with a reference model written from this document
 checker ``rtl/sva/mpf_link_checker.sv`` is bound in and asserts queue bounds,
 one op per bank and cycle, forwarding source, the marker rule, generation of
 outgoing candidates, the OB age order, that stale OB entries
-are older than all others, that a push is lost only to a full queue, and
+are older than all others, that an op frees exactly the OB entries it sees,
+that a push is lost only to a full queue, and
 that the third stage's range and marker test and sum-addressed compare equal
 the same tests on the full ``beta_i`` sums.
 Every case also requires the ``DROP_FLIP`` total to
@@ -781,7 +784,17 @@ with ``N passed, N failed``.
      - Sixteen observations of silent producers fill the OB, then one and two
        pushes per cycle expire the oldest. The ``DROP_OB_EXPIRE`` total and
        the surviving producers match the reference
+   * - miss_purge
+     - Four observations of a producer and twelve of silent producers fill
+       the OB. The producer's next op allocates and frees its four, and the
+       observation in the op's own group and three in the next cycle take
+       their places. After training, an op of another producer on the
+       confident entry only clears the hysteresis bit and frees the
+       observation it sees. No observation expires (``DROP_OB_EXPIRE`` 0),
+       every silent producer still allocates (17 allocations), and
+       ``DROP_OB_PURGE`` is 21
 
-The reference does not model cycles, so apart from ``ob_expire`` the cases
-keep the OB below 16 live observations and, except where stated, the bank
-queues short. All 17 cases pass on this version, with the checker bound.
+The reference does not model cycles, so apart from ``ob_expire`` and
+``miss_purge`` the cases keep the OB below 16 live observations and, except
+where stated, the bank queues short. All 18 cases pass on this version, with
+the checker bound.

@@ -788,7 +788,7 @@ static int test_self_miss(Bench &bench) {
   Program p;
   const uint16_t p2 = P ^ 0x2a00;  // same index as P, other tag
   uint16_t s;
-  // P trained by consumer C; P's second op allocates, its third purges the
+  // P trained by consumer C; P's second op allocates and purges the
   // observation of the first instance
   for (int i = 0; i < 8; i++) {
     s = p.producer(P, 0x100 + 8 * i, 0x8000 + 0x40 * i);
