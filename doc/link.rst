@@ -191,16 +191,16 @@ instance, so it is never replaced or superseded. It gives way when an
 observation needs its place (stale entries are always the oldest), and it is
 freed at the next switch.
 
-The op count of an entry is raised for each record pushed into a bank queue
-that will see the entry: a record of the entry's producer hash pushed while
-the entry is live and not stale, and a lane 1 record pushed in the cycle its
-group's lane 0 observation is written. It is lowered when such an op reaches
-its second stage, whether or not its tag matches. A stale entry that gives
-way, or that a switch frees, while its count is not zero is counted as
-``DROP_OB_EXPIRE``, because an op of the old generation would have found it.
-A stale entry with a count of zero goes without a count, since only ops of
-the new generation remain for its producer and they cannot see it. The count
-never exceeds 33, the depth of a bank queue and the table read.
+An entry is marked awaited when a record that will see it is pushed into a
+bank queue: a record of the entry's producer hash pushed while the entry is
+live and not stale, and a lane 1 record pushed in the cycle its group's lane 0
+observation is written. The first such op to reach its second stage frees the
+entry, whether or not its tag matches, so the mark is cleared only with the
+entry. A stale entry that gives way, or that a switch frees, while it is
+awaited is counted as ``DROP_OB_EXPIRE``, because an op of the old generation
+would have found it. A stale entry that is not awaited goes without a count,
+since only ops of the new generation remain for its producer and they cannot
+see it.
 
 .. list-table:: OB counts
    :header-rows: 1
@@ -213,24 +213,24 @@ never exceeds 33, the depth of a bank queue and the table read.
        per cycle)
    * - ``DROP_OB_EXPIRE``
      - Live entry expired from a full OB, and stale entry that gave way or
-       was freed by a switch while its op count was not zero (up to 16 per
-       cycle, carried over)
+       was freed by a switch while it was awaited (up to 16 per cycle,
+       carried over)
 
 ``OB_SUPERSEDED`` is presented one cycle after the write and
 ``DROP_OB_EXPIRE`` two cycles after it, because the expired and freed
 entries are registered before they are summed.
 
 The write logic of both lanes runs in the write cycle, on the registered
-entries, the staged observations and the removals of the two banks. Each
-entry's rank among the live entries, and among the live entries of each
-lane's instance, is a popcount of the older entries of that set, so the
-oldest and second oldest entries of every set are known at once, as are the
-instance sizes. Lane 1 chooses among these from flags of lane 0's decision
-rather than from lane 0's entry vector, so the two lanes are decided side by
-side. The op counts are updated from the producer test compare and from the
-candidate vectors of the second stage, and they feed only the counts, so
-neither the observation selection of the banks nor the write logic waits on
-them.
+entries, the staged observations and the removals of the two banks. The
+oldest entry of a set (the live entries, or the live entries of a lane's
+instance) has no older entry in the set and the second oldest has exactly
+one, which a tree of any and many flags over the older entries tells, so
+the oldest and second oldest entries of every set are known at once. The
+instance sizes are popcounts. Lane 1 chooses among these from flags of lane
+0's decision rather than from lane 0's entry vector, so the two lanes are
+decided side by side. The awaited marks are set from the producer test
+compare and feed only the counts, so neither the observation selection of
+the banks nor the write logic waits on them.
 
 .. list-table:: ``make synth-unit UNIT=link_ob`` at ``4b748b3``, slow corner, 500 ps input and output delays
    :header-rows: 1
@@ -563,9 +563,11 @@ use ``mpf_link_add``, one adder with the carry in placed on an extra low bit,
 which the flow maps as a parallel-prefix adder.
 
 The second stage runs from the OB and the bank registers to the registers
-of the selected observations. Each OB entry's rank among the candidates of the
-op is a popcount of the younger candidates, and each of the four selected
-observations is an AND-OR over the one-hot ranks. The same-group entry, which
+of the selected observations. A bank runs only ops whose hash bit 0 is its
+own, so an OB entry is a candidate of one bank at most. Each entry's rank
+among the candidates of that bank is a popcount of the younger candidates,
+computed once per entry, and each of the four selected observations of a
+bank is an AND-OR over the one-hot ranks. The same-group entry, which
 depends on the record registers and the context generation, shifts the ranks
 by one through a late select after the count. Purges are counted from the
 applied observations and registered before the event counts. The stage

@@ -48,7 +48,6 @@ module mpf_link_ob #(
   localparam integer HW = `MPF_HASH_W;
   localparam integer TW = `MPF_STAMP_W;
   localparam integer VW = `MPF_VA_W;
-  localparam integer QW = 6;
 
   reg [    N-1:0] valid_reg;
   reg [    N-1:0] old_reg;
@@ -61,7 +60,7 @@ module mpf_link_ob #(
   reg [    N-1:0] lane_reg;
   // row i has bit j set when entry i is older than entry j
   reg [    N-1:0] older_reg     [0:N-1];
-  reg [   QW-1:0] queued_reg    [0:N-1];
+  reg [    N-1:0] awaited_reg;
 
 
   // producer test
@@ -100,6 +99,7 @@ module mpf_link_ob #(
   reg visible;
   reg [4:0] rank;
   reg [N-1:0] younger;
+  reg [S-1:0] rank_is[0:N-1];
   reg [S-1:0] at_rank;
 
   // the rank is a popcount and the choice an and-or over one-hot ranks,
@@ -131,7 +131,22 @@ module mpf_link_ob #(
       end
       cand_c[b*C+N] = op_valid[b] && op_group[b] && op_lane[b] && stg_valid[0] &&
           stg_prod_hash[0+:HW] == op_hash[b*HW+:HW];
+    end
 
+    // bank b takes only ops with hash bit 0 equal to b, so an entry is a
+    // candidate of that one bank at most and one rank serves both
+    for (i = 0; i < N; i = i + 1) begin
+      younger = (prod_hash_reg[i][0] ? cand_c[C+:N] : cand_c[0+:N]) & older_reg[i];
+      rank = 5'd0;
+      for (j = 0; j < N; j = j + 1) begin
+        rank = rank + {4'd0, younger[j]};
+      end
+      for (k = 0; k < S; k = k + 1) begin
+        rank_is[i][k] = rank == k[4:0];
+      end
+    end
+
+    for (b = 0; b < L; b = b + 1) begin
       // the same-group entry is the newest
       sel_valid_c[b*S] = cand_c[b*C+N];
       sel_stamp_c[(b*S)*TW+:TW] = {TW{cand_c[b*C+N]}} & stg_prod_stamp[0+:TW];
@@ -139,17 +154,11 @@ module mpf_link_ob #(
       sel_va_c[(b*S)*VW+:VW] = {VW{cand_c[b*C+N]}} & stg_va[0+:VW];
 
       for (i = 0; i < N; i = i + 1) begin
-        younger = cand_c[b*C+:N] & older_reg[i];
-        rank = 5'd0;
-        for (j = 0; j < N; j = j + 1) begin
-          rank = rank + {4'd0, younger[j]};
-        end
-
         // the same-group entry moves every rank up by one; it selects late
         // because it depends on the record registers and the generation
-        at_rank[0] = cand_c[b*C+i] && !cand_c[b*C+N] && rank == 5'd0;
+        at_rank[0] = cand_c[b*C+i] && !cand_c[b*C+N] && rank_is[i][0];
         for (k = 1; k < S; k = k + 1) begin
-          at_rank[k] = cand_c[b*C+i] && (cand_c[b*C+N] ? rank == k[4:0] - 5'd1 : rank == k[4:0]);
+          at_rank[k] = cand_c[b*C+i] && (cand_c[b*C+N] ? rank_is[i][k-1] : rank_is[i][k]);
         end
         for (k = 0; k < S; k = k + 1) begin
           sel_valid_c[b*S+k] = sel_valid_c[b*S+k] | at_rank[k];
@@ -169,6 +178,26 @@ module mpf_link_ob #(
   assign sel_cons_hash = sel_cons_c;
   assign sel_va = sel_va_c;
 
+  // exactly one bit set, from a tree of any and many flags
+  function single;
+    input [N-1:0] bits;
+    reg [N-1:0] any;
+    reg [N-1:0] many;
+    integer width;
+    integer k;
+    begin
+      any  = bits;
+      many = {N{1'b0}};
+      for (width = N / 2; width >= 1; width = width / 2) begin
+        for (k = 0; k < width; k = k + 1) begin
+          many[k] = many[2*k] || many[2*k+1] || (any[2*k] && any[2*k+1]);
+          any[k]  = any[2*k] || any[2*k+1];
+        end
+      end
+      single = any[0] && !many[0];
+    end
+  endfunction
+
   // insertion in lane order: replace, take the place of the instance's
   // oldest, take a free entry, or expire the oldest
   reg [N-1:0] kept;
@@ -180,8 +209,8 @@ module mpf_link_ob #(
   reg [N-1:0] instance_oldest[0:L-1];
   reg [N-1:0] instance_second;
   reg [4:0] instance_count[0:L-1];
-  reg [4:0] instance_older;
-  reg [4:0] older_count;
+  reg [N-1:0] older_kept;
+  reg [N-1:0] older_instance;
   reg [N-1:0] oldest;
   reg [N-1:0] second;
   reg [N-1:0] free;
@@ -243,23 +272,16 @@ module mpf_link_ob #(
       end
     end
 
-    // oldest entries by popcounts of the older ones in each set
-    instance_second = {N{1'b0}};
+    // oldest and second oldest entries of each set, from the older ones
     for (i = 0; i < N; i = i + 1) begin
-      older_count = 5'd0;
-      for (j = 0; j < N; j = j + 1) begin
-        older_count = older_count + {4'd0, kept[j] && older_than[i][j]};
-      end
-      oldest[i] = kept[i] && older_count == 5'd0;
-      second[i] = kept[i] && older_count == 5'd1;
+      older_kept = kept & older_than[i];
+      older_instance = instance_kept[1] & older_than[i];
+      oldest[i] = kept[i] && older_kept == {N{1'b0}};
+      second[i] = kept[i] && single(older_kept);
       instance_oldest[0][i] = instance_kept[0][i] &&
           (instance_kept[0] & older_than[i]) == {N{1'b0}};
-      instance_older = 5'd0;
-      for (j = 0; j < N; j = j + 1) begin
-        instance_older = instance_older + {4'd0, instance_kept[1][j] && older_than[i][j]};
-      end
-      instance_oldest[1][i] = instance_kept[1][i] && instance_older == 5'd0;
-      instance_second[i] = instance_kept[1][i] && instance_older == 5'd1;
+      instance_oldest[1][i] = instance_kept[1][i] && older_instance == {N{1'b0}};
+      instance_second[i] = instance_kept[1][i] && single(older_instance);
     end
 
     free = ~kept;
@@ -316,12 +338,11 @@ module mpf_link_ob #(
         ({N{evict[1]}} & (lost_oldest ? second : oldest));
   end
 
-  // ops that will see each entry, counted from their push until their
-  // second stage, so that a stale entry lost before its op runs is counted
+  // entries seen by a queued op in its second stage, which frees them
+  // verilator lint_off UNUSEDSIGNAL // read only by the bound checker
   reg [N-1:0] seen;
-  reg [N-1:0] awaited;
-  always @(*) begin : p_awaited
-    integer i;
+  // verilator lint_on UNUSEDSIGNAL
+  always @(*) begin : p_seen
     integer b;
 
     seen = {N{1'b0}};
@@ -329,10 +350,6 @@ module mpf_link_ob #(
       if (!op_group[b]) begin
         seen = seen | cand_c[b*C+:N];
       end
-    end
-    for (i = 0; i < N; i = i + 1) begin
-      awaited[i] = queued_reg[i] != {QW{1'b0}} &&
-          !(queued_reg[i] == {{(QW - 1) {1'b0}}, 1'b1} && seen[i]);
     end
   end
 
@@ -349,11 +366,11 @@ module mpf_link_ob #(
     integer b;
 
     for (b = 0; b < L; b = b + 1) begin
-      expire[b] = evict[b] && (target[b] & (~stale_reg | awaited)) != {N{1'b0}};
+      expire[b] = evict[b] && (target[b] & (~stale_reg | awaited_reg)) != {N{1'b0}};
     end
     for (i = 0; i < N; i = i + 1) begin
       freed[i] = ctx_switch && kept[i] && stale_reg[i] && !target[0][i] && !target[1][i] &&
-          awaited[i];
+          awaited_reg[i];
     end
   end
 
@@ -396,7 +413,7 @@ module mpf_link_ob #(
   reg [N-1:0] older_next[0:N-1];
   reg [N-1:0] old_next;
   reg [N-1:0] stale_next;
-  reg [QW-1:0] queued_next[0:N-1];
+  reg [N-1:0] awaited_next;
   reg first_seen;
 
   always @(*) begin : p_insert
@@ -410,13 +427,9 @@ module mpf_link_ob #(
     stale_next = stale_reg;
     for (i = 0; i < N; i = i + 1) begin
       older_next[i] = older_reg[i];
-      queued_next[i] = queued_reg[i] + {{(QW - 1) {1'b0}}, look_queued[0] && look_hit[0][i]} +
-          {{(QW - 1) {1'b0}}, look_queued[1] && look_hit[1][i]} -
-          {{(QW - 1) {1'b0}}, seen[i]};
-      if (!kept[i]) begin
-        queued_next[i] = {QW{1'b0}};
-      end
     end
+    awaited_next = kept & (awaited_reg | ({N{look_queued[0]}} & look_hit[0]) |
+        ({N{look_queued[1]}} & look_hit[1]));
 
     // a younger lane's op queued beside the group sees the older lane's observation
     first_seen = look_queued[1] && stg_prod_hash[0+:HW] == look_hash[HW+:HW];
@@ -435,8 +448,8 @@ module mpf_link_ob #(
         if (target[b][i]) begin
           valid_next[i]  = 1'b1;
           old_next[i]    = 1'b0;
-          stale_next[i]  = 1'b0;
-          queued_next[i] = {{(QW - 1) {1'b0}}, b == 0 && first_seen};
+          stale_next[i] = 1'b0;
+          awaited_next[i] = b == 0 && first_seen;
           older_next[i] = {N{1'b0}};
           for (j = 0; j < N; j = j + 1) begin
             if (j != i) begin
@@ -447,40 +460,29 @@ module mpf_link_ob #(
       end
     end
 
-    for (i = 0; i < N; i = i + 1) begin
-      if (ctx_switch && stale_next[i]) begin
-        queued_next[i] = {QW{1'b0}};
-      end
+    if (ctx_switch) begin
+      awaited_next = awaited_next & ~stale_next;
     end
   end
 
   // a switch frees the entries that an earlier switch left stale and marks the
   // rest stale, so that ops of the old generation can still drain against them
-  always @(posedge clk) begin : p_queued
-    integer entry;
-
-    for (entry = 0; entry < N; entry = entry + 1) begin
-      if (!rst_n) begin
-        queued_reg[entry] <= {QW{1'b0}};
-      end else begin
-        queued_reg[entry] <= queued_next[entry];
-      end
-    end
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg <= {N{1'b0}};
-      old_reg   <= {N{1'b0}};
-      stale_reg <= {N{1'b0}};
+      valid_reg   <= {N{1'b0}};
+      old_reg     <= {N{1'b0}};
+      stale_reg   <= {N{1'b0}};
+      awaited_reg <= {N{1'b0}};
     end else if (ctx_switch) begin
-      valid_reg <= valid_next & ~stale_next;
-      old_reg   <= old_next;
-      stale_reg <= {N{1'b1}};
+      valid_reg   <= valid_next & ~stale_next;
+      old_reg     <= old_next;
+      stale_reg   <= {N{1'b1}};
+      awaited_reg <= awaited_next;
     end else begin
-      valid_reg <= valid_next;
-      old_reg   <= old_next;
-      stale_reg <= stale_next;
+      valid_reg   <= valid_next;
+      old_reg     <= old_next;
+      stale_reg   <= stale_next;
+      awaited_reg <= awaited_next;
     end
   end
 

@@ -9,8 +9,12 @@ module mpf_link_ob_checker (
     input wire [    `MPF_HASH_W-1:0] prod_hash [`MPF_OB_ENTRIES],
     input wire [   `MPF_STAMP_W-1:0] prod_stamp[`MPF_OB_ENTRIES],
     input wire [    `MPF_HASH_W-1:0] cons_hash [`MPF_OB_ENTRIES],
-    input wire [                5:0] queued    [`MPF_OB_ENTRIES],
+    input wire [`MPF_OB_ENTRIES-1:0] awaited,
     input wire [`MPF_OB_ENTRIES-1:0] seen,
+    input wire [`MPF_OB_ENTRIES-1:0] removed,
+
+    input wire [`MPF_REC_LANES-1:0] op_valid,
+    input wire [`MPF_REC_LANES*`MPF_HASH_W-1:0] op_hash,
 
     input wire [ `MPF_REC_LANES-1:0] insert,
     input wire [`MPF_OB_ENTRIES-1:0] target   [`MPF_REC_LANES],
@@ -65,19 +69,20 @@ module mpf_link_ob_checker (
   assert property (@(posedge clk) disable iff (!rst_n) supersede[1] |->
                    (target[1] & valid & ~stale) != '0);
 
-  // an op from a queue sees only entries that its push counted, and a
-  // bank queue and the table read hold 33 ops at most
-  generate
-    for (genvar i = 0; i < N; i++) begin : g_queued
-      a_ob_queued_counted :
-      assert property (@(posedge clk) disable iff (!rst_n) valid[i] && seen[i] |->
-                       queued[i] != 6'd0);
-      a_ob_queued_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) queued[i] <= 6'd33);
-      a_ob_queued_free :
-      assert property (@(posedge clk) disable iff (!rst_n) !valid[i] |-> queued[i] == 6'd0);
-    end
-  endgenerate
+  // an op from a queue sees only entries that its push flagged, and frees
+  // every one of them, so the flag never has to be cleared by an op
+  a_ob_awaited_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid & seen & ~awaited) == '0);
+  a_ob_awaited_freed :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid & seen & ~removed) == '0);
+  // the selection ranks an entry once, for the bank of its hash bit 0
+  a_ob_op_bank_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid[0] |-> !op_hash[0]);
+  a_ob_op_bank_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid[1] |-> op_hash[`MPF_HASH_W]);
+
+  a_ob_awaited_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (~valid & awaited) == '0);
 
 endmodule
 
@@ -89,8 +94,11 @@ bind mpf_link_ob mpf_link_ob_checker u_ob_checker (
     .prod_hash(prod_hash_reg),
     .prod_stamp(prod_stamp_reg),
     .cons_hash(cons_hash_reg),
-    .queued(queued_reg),
+    .awaited(awaited_reg),
     .seen(seen),
+    .removed(remove[0+:`MPF_OB_ENTRIES] | remove[`MPF_OB_ENTRIES+1+:`MPF_OB_ENTRIES]),
+    .op_valid(op_valid),
+    .op_hash(op_hash),
     .insert(insert),
     .target(target),
     .supersede(supersede)

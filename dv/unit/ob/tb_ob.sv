@@ -453,8 +453,8 @@ module tb_ob;
     look_queued[0]   = 1'b1;
     step();
     for (int i = 0; i < N; i++)
-      if (dut.valid_reg[i] && dut.queued_reg[i] != 6'd1)
-        fail($sformatf("entry %0d op count %0d after one push", i, dut.queued_reg[i]));
+      if (dut.valid_reg[i] && !dut.awaited_reg[i])
+        fail($sformatf("entry %0d not awaited after a push", i));
 
     // a switch in the cycle of a write of the same instance: that entry is stale as well
     stage(0, make_obs(P, 10'd8, 16'h2f0));
@@ -488,8 +488,8 @@ module tb_ob;
     ctx_switch = 1'b1;
     step();
     for (int i = 0; i < N; i++)
-      if (dut.valid_reg[i] && dut.queued_reg[i] != 6'd2)
-        fail($sformatf("entry %0d op count %0d after two pushes", i, dut.queued_reg[i]));
+      if (dut.valid_reg[i] && !dut.awaited_reg[i])
+        fail($sformatf("entry %0d not awaited after two pushes", i));
     ctx_switch = 1'b1;
     step();
     expect_counts("second switch", 2, 0);
@@ -544,14 +544,14 @@ module tb_ob;
 
   // random groups and ops against the list model, without switches
   task automatic case_random();
-    logic [HW-1:0] hashes[8] = '{P, Q, R, T, 16'h050a, 16'h060c, 16'h070e, 16'h0810};
+    logic [HW-1:0] hashes[8] = '{P, Q, R, T, 16'h0503, 16'h0605, 16'h0707, 16'h0809};
     reset_unit();
     for (int cycle = 0; cycle < 20000; cycle++) begin
       obs_t o[L];
       for (int b = 0; b < L; b++) begin
         if ($urandom_range(3) == 0) begin
           logic [HW-1:0] h = hashes[$urandom_range(7)];
-          op(h[1], h);
+          op(h[0], h);
         end
       end
       for (int b = 0; b < L; b++) begin
