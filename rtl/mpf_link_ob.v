@@ -48,6 +48,13 @@ module mpf_link_ob #(
   localparam integer HW = `MPF_HASH_W;
   localparam integer TW = `MPF_STAMP_W;
   localparam integer VW = `MPF_VA_W;
+  localparam integer P = N * (N - 1) / 2;
+
+  function integer pair;
+    input integer i;
+    input integer j;
+    pair = i * N - i * (i + 1) / 2 + j - i - 1;
+  endfunction
 
   reg [    N-1:0] valid_reg;
   reg [    N-1:0] old_reg;
@@ -58,14 +65,34 @@ module mpf_link_ob #(
   reg [   VW-1:0] va_reg        [0:N-1];
   reg [SEQ_W-1:0] seq_reg       [0:N-1];
   reg [    N-1:0] lane_reg;
-  // row i has bit j set when entry i is older than entry j
-  reg [    N-1:0] older_reg     [0:N-1];
+  // bit of the pair i < j set when entry i is older than entry j
+  reg [    P-1:0] order_reg;
   reg [    N-1:0] awaited_reg;
 
 
+  // age order, row i with bit j set when entry i is older than entry j; only
+  // pairs of live entries are read, and for those it is antisymmetric
+  reg [    N-1:0] older         [0:N-1];
+  always @(*) begin : p_older
+    integer i;
+    integer j;
+
+    for (i = 0; i < N; i = i + 1) begin
+      for (j = 0; j < N; j = j + 1) begin
+        if (i < j) begin
+          older[i][j] = order_reg[pair(i, j)];
+        end else if (i > j) begin
+          older[i][j] = !order_reg[pair(j, i)];
+        end else begin
+          older[i][j] = 1'b0;
+        end
+      end
+    end
+  end
+
   // producer test
-  reg [    N-1:0] look_hit      [0:L-1];
-  reg [    L-1:0] look_has_c;
+  reg [N-1:0] look_hit   [0:L-1];
+  reg [L-1:0] look_has_c;
   always @(*) begin : p_look_hit
     integer i;
     integer b;
@@ -136,7 +163,7 @@ module mpf_link_ob #(
     // bank b takes only ops with hash bit 0 equal to b, so an entry is a
     // candidate of that one bank at most and one rank serves both
     for (i = 0; i < N; i = i + 1) begin
-      younger = (prod_hash_reg[i][0] ? cand_c[C+:N] : cand_c[0+:N]) & older_reg[i];
+      younger = (prod_hash_reg[i][0] ? cand_c[C+:N] : cand_c[0+:N]) & older[i];
       rank = 5'd0;
       for (j = 0; j < N; j = j + 1) begin
         rank = rank + {4'd0, younger[j]};
@@ -252,7 +279,7 @@ module mpf_link_ob #(
 
     for (i = 0; i < N; i = i + 1) begin
       for (j = 0; j < N; j = j + 1) begin
-        older_than[i][j] = older_reg[j][i];
+        older_than[i][j] = older[j][i];
       end
     end
 
@@ -404,13 +431,13 @@ module mpf_link_ob #(
     integer i;
 
     for (i = 0; i < N; i = i + 1) begin
-      older_flat[i*N+:N] = older_reg[i];
+      older_flat[i*N+:N] = older[i];
     end
   end
 
   // state update
   reg [N-1:0] valid_next;
-  reg [N-1:0] older_next[0:N-1];
+  reg [P-1:0] order_next;
   reg [N-1:0] old_next;
   reg [N-1:0] stale_next;
   reg [N-1:0] awaited_next;
@@ -425,9 +452,7 @@ module mpf_link_ob #(
     valid_next = kept;
     old_next = old_reg;
     stale_next = stale_reg;
-    for (i = 0; i < N; i = i + 1) begin
-      older_next[i] = older_reg[i];
-    end
+    order_next = order_reg;
     awaited_next = kept & (awaited_reg | ({N{look_queued[0]}} & look_hit[0]) |
         ({N{look_queued[1]}} & look_hit[1]));
 
@@ -450,10 +475,11 @@ module mpf_link_ob #(
           old_next[i]    = 1'b0;
           stale_next[i] = 1'b0;
           awaited_next[i] = b == 0 && first_seen;
-          older_next[i] = {N{1'b0}};
           for (j = 0; j < N; j = j + 1) begin
-            if (j != i) begin
-              older_next[j][i] = 1'b1;
+            if (j < i) begin
+              order_next[pair(j, i)] = 1'b1;
+            end else if (j > i) begin
+              order_next[pair(i, j)] = 1'b0;
             end
           end
         end
@@ -486,12 +512,15 @@ module mpf_link_ob #(
     end
   end
 
-  always @(posedge clk) begin : p_older
+  always @(posedge clk) begin
+    order_reg <= order_next;
+  end
+
+  always @(posedge clk) begin : p_fields
     integer entry;
     integer port;
 
     for (entry = 0; entry < N; entry = entry + 1) begin
-      older_reg[entry] <= older_next[entry];
       for (port = 0; port < L; port = port + 1) begin
         if (target[port][entry]) begin
           prod_hash_reg[entry]  <= stg_prod_hash[port*HW+:HW];

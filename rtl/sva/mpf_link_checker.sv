@@ -79,15 +79,19 @@ module mpf_link_checker #(
     end
   endfunction
 
-  // age order is a strict order among live entries
+  // age order is a strict order among live entries; it is stored once per
+  // pair, so it is antisymmetric by construction and must be transitive
   function automatic logic age_ok(input logic [`MPF_OB_ENTRIES-1:0] valid,
                                   input logic [`MPF_OB_ENTRIES*`MPF_OB_ENTRIES-1:0] older);
     age_ok = 1'b1;
     for (int i = 0; i < `MPF_OB_ENTRIES; i++) begin
       for (int j = 0; j < `MPF_OB_ENTRIES; j++) begin
-        if (i != j && valid[i] && valid[j] &&
-            older[i*`MPF_OB_ENTRIES+j] == older[j*`MPF_OB_ENTRIES+i]) begin
-          age_ok = 1'b0;
+        if (valid[i] && valid[j] && older[i*`MPF_OB_ENTRIES+j]) begin
+          for (int k = 0; k < `MPF_OB_ENTRIES; k++) begin
+            if (valid[k] && older[j*`MPF_OB_ENTRIES+k] && !older[i*`MPF_OB_ENTRIES+k]) begin
+              age_ok = 1'b0;
+            end
+          end
         end
       end
     end

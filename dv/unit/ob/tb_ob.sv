@@ -152,7 +152,7 @@ module tb_ob;
       order[i] = -1;
       if (dut.valid_reg[i]) begin
         order[i] = 0;
-        for (int j = 0; j < N; j++) if (dut.valid_reg[j] && dut.older_reg[j][i]) order[i]++;
+        for (int j = 0; j < N; j++) if (dut.valid_reg[j] && dut.older[j][i]) order[i]++;
       end
     end
     for (int k = 0; k < N; k++) begin
