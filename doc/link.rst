@@ -220,9 +220,10 @@ see it.
 ``DROP_OB_EXPIRE`` two cycles after it, because the expired and freed
 entries are registered before they are summed.
 
-The write logic of both lanes runs in the write cycle, on the registered
-entries, the staged observations and the removals of the two banks. The
-oldest entry of a set (the live entries, or the live entries of a lane's
+The age order is held as one flag for each pair of entries, which tells
+which of the two was written first. The write logic of both lanes runs in the
+write cycle, on the registered entries, the staged observations and the
+removals of the two banks. The oldest entry of a set (the live entries, or the live entries of a lane's
 instance) has no older entry in the set and the second oldest has exactly
 one, which a tree of any and many flags over the older entries tells, so
 the oldest and second oldest entries of every set are known at once. The
