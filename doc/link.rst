@@ -191,16 +191,16 @@ instance, so it is never replaced or superseded. It gives way when an
 observation needs its place (stale entries are always the oldest), and it is
 freed at the next switch.
 
-The op count of an entry is raised for each record pushed into a bank queue
-that will see the entry: a record of the entry's producer hash pushed while
-the entry is live and not stale, and a lane 1 record pushed in the cycle its
-group's lane 0 observation is written. It is lowered when such an op reaches
-its second stage, whether or not its tag matches. A stale entry that gives
-way, or that a switch frees, while its count is not zero is counted as
-``DROP_OB_EXPIRE``, because an op of the old generation would have found it.
-A stale entry with a count of zero goes without a count, since only ops of
-the new generation remain for its producer and they cannot see it. The count
-never exceeds 33, the depth of a bank queue and the table read.
+An entry is marked awaited when a record that will see it is pushed into a
+bank queue: a record of the entry's producer hash pushed while the entry is
+live and not stale, and a lane 1 record pushed in the cycle its group's lane 0
+observation is written. The first such op to reach its second stage frees the
+entry, whether or not its tag matches, so the mark is cleared only with the
+entry. A stale entry that gives way, or that a switch frees, while it is
+awaited is counted as ``DROP_OB_EXPIRE``, because an op of the old generation
+would have found it. A stale entry that is not awaited goes without a count,
+since only ops of the new generation remain for its producer and they cannot
+see it.
 
 .. list-table:: OB counts
    :header-rows: 1
@@ -213,24 +213,25 @@ never exceeds 33, the depth of a bank queue and the table read.
        per cycle)
    * - ``DROP_OB_EXPIRE``
      - Live entry expired from a full OB, and stale entry that gave way or
-       was freed by a switch while its op count was not zero (up to 16 per
-       cycle, carried over)
+       was freed by a switch while it was awaited (up to 16 per cycle,
+       carried over)
 
 ``OB_SUPERSEDED`` is presented one cycle after the write and
 ``DROP_OB_EXPIRE`` two cycles after it, because the expired and freed
 entries are registered before they are summed.
 
-The write logic of both lanes runs in the write cycle, on the registered
-entries, the staged observations and the removals of the two banks. Each
-entry's rank among the live entries, and among the live entries of each
-lane's instance, is a popcount of the older entries of that set, so the
-oldest and second oldest entries of every set are known at once, as are the
-instance sizes. Lane 1 chooses among these from flags of lane 0's decision
-rather than from lane 0's entry vector, so the two lanes are decided side by
-side. The op counts are updated from the producer test compare and from the
-candidate vectors of the second stage, and they feed only the counts, so
-neither the observation selection of the banks nor the write logic waits on
-them.
+The age order is held as one flag for each pair of entries, which tells
+which of the two was written first. The write logic of both lanes runs in the
+write cycle, on the registered entries, the staged observations and the
+removals of the two banks. The oldest entry of a set (the live entries, or the live entries of a lane's
+instance) has no older entry in the set and the second oldest has exactly
+one, which a tree of any and many flags over the older entries tells, so
+the oldest and second oldest entries of every set are known at once. The
+instance sizes are popcounts. Lane 1 chooses among these from flags of lane
+0's decision rather than from lane 0's entry vector, so the two lanes are
+decided side by side. The awaited marks are set from the producer test
+compare and feed only the counts, so neither the observation selection of
+the banks nor the write logic waits on them.
 
 .. list-table:: ``make synth-unit UNIT=link_ob`` at ``4b748b3``, slow corner, 500 ps input and output delays
    :header-rows: 1
@@ -295,11 +296,14 @@ On a tag mismatch (or an invalid entry) with at least one candidate
 observation, a valid entry with the hysteresis bit set only clears the bit.
 Otherwise the entry is allocated (``LINKS_ALLOCATED``): tag, value and stamp
 of the record, ``K = 1``, hysteresis 0, all slots invalid, and the pending-K
-and proven flags of the index cleared. An allocation applies nothing and
-leaves the OB as it is. A self-observation carried by a mismatching op, which
-allocates the entry or only clears the hysteresis bit, is lost with the op and
-counted as ``DROP_OB_PURGE``. Without a candidate observation a mismatching op
-changes nothing.
+and proven flags of the index cleared. In both cases the op applies nothing
+and purges every candidate observation, its self-observation and all the
+visible OB observations of its hash, each counted as ``DROP_OB_PURGE``. Its
+OB entries are freed at the end of its second stage, as for a tag match. None
+of these observations could be applied later. Each was made by a record older
+than the op's own, so its stamp is older than the one an allocated entry
+takes, and an entry that keeps its tag belongs to another producer. Without a
+candidate observation a mismatching op changes nothing.
 
 Predictions
 ~~~~~~~~~~~
@@ -526,9 +530,9 @@ Event counts
      - Observation given up for a newer one of the same producer instance
        beyond four (up to 2 per cycle)
    * - ``DROP_OB_PURGE``
-     - Visible observation or self-observation of a hit producer that was
-       not applied, self-observation of an op whose tag misses, and applied
-       observation left without a slot
+     - Visible observation or self-observation that an op did not apply
+       (every one of an op whose tag misses), and applied observation left
+       without a slot
    * - ``DROP_LINK_QUEUE``
      - Producer op dropped at a full bank queue
    * - ``OBS_RECOGNIZED``
@@ -560,9 +564,11 @@ use ``mpf_link_add``, one adder with the carry in placed on an extra low bit,
 which the flow maps as a parallel-prefix adder.
 
 The second stage runs from the OB and the bank registers to the registers
-of the selected observations. Each OB entry's rank among the candidates of the
-op is a popcount of the younger candidates, and each of the four selected
-observations is an AND-OR over the one-hot ranks. The same-group entry, which
+of the selected observations. A bank runs only ops whose hash bit 0 is its
+own, so an OB entry is a candidate of one bank at most. Each entry's rank
+among the candidates of that bank is a popcount of the younger candidates,
+computed once per entry, and each of the four selected observations of a
+bank is an AND-OR over the one-hot ranks. The same-group entry, which
 depends on the record registers and the context generation, shifts the ranks
 by one through a late select after the count. Purges are counted from the
 applied observations and registered before the event counts. The stage
@@ -573,9 +579,8 @@ The subtraction moved out of the second stage, which it shared with the OB
 selection, into the third. The selection did not move into the first stage
 instead, beside the table read, although the op's hash is known there. An op
 frees the OB entries it applies or purges at the end of its second stage, by
-their index in the OB, and only on a tag hit, which the table read gives in
-that stage. A selection made a cycle earlier would name entries by indices
-that the buffer's writes of that cycle may already have given to other
+their index in the OB. A selection made a cycle earlier would name entries by
+indices that the buffer's writes of that cycle may already have given to other
 observations: the observations of the previous retire group are written then,
 and each may replace an entry, take a freed one or expire the oldest, and the
 bank does not see where they go. A bypassed op also needs exactly those
@@ -703,7 +708,8 @@ event counts with a reference model written from this document
 checker ``rtl/sva/mpf_link_checker.sv`` is bound in and asserts queue bounds,
 one op per bank and cycle, forwarding source, the marker rule, generation of
 outgoing candidates, the OB age order, that stale OB entries
-are older than all others, that a push is lost only to a full queue, and
+are older than all others, that an op frees exactly the OB entries it sees,
+that a push is lost only to a full queue, and
 that the third stage's range and marker test and sum-addressed compare equal
 the same tests on the full ``beta_i`` sums.
 Every case also requires the ``DROP_FLIP`` total to
@@ -781,7 +787,17 @@ with ``N passed, N failed``.
      - Sixteen observations of silent producers fill the OB, then one and two
        pushes per cycle expire the oldest. The ``DROP_OB_EXPIRE`` total and
        the surviving producers match the reference
+   * - miss_purge
+     - Four observations of a producer and twelve of silent producers fill
+       the OB. The producer's next op allocates and frees its four, and the
+       observation in the op's own group and three in the next cycle take
+       their places. After training, an op of another producer on the
+       confident entry only clears the hysteresis bit and frees the
+       observation it sees. No observation expires (``DROP_OB_EXPIRE`` 0),
+       every silent producer still allocates (17 allocations), and
+       ``DROP_OB_PURGE`` is 21
 
-The reference does not model cycles, so apart from ``ob_expire`` the cases
-keep the OB below 16 live observations and, except where stated, the bank
-queues short. All 17 cases pass on this version, with the checker bound.
+The reference does not model cycles, so apart from ``ob_expire`` and
+``miss_purge`` the cases keep the OB below 16 live observations and, except
+where stated, the bank queues short. All 18 cases pass on this version, with
+the checker bound.
