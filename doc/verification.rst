@@ -396,8 +396,8 @@ older lanes of its own group and of earlier groups. It takes its
 self-observation first and then the buffer's observations of its hash, newest
 first, four at most. Every visible observation of the producer leaves the
 buffer, and those not applied count as purged. An op that misses its tag
-counts its self-observation as purged, whether it allocates the entry or
-clears its hysteresis bit. Only one consumer without a
+purges them all and its self-observation too, whether it allocates the entry
+or clears its hysteresis bit. Only one consumer without a
 slot takes a slot in one op. An unusable ``beta_i`` leaves ``Q = 0``. A slot
 taken in the op does not predict. The chain-select bit flips when an applied
 observation of an existing slot leaves all four ``Q`` at 0.

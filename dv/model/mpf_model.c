@@ -917,6 +917,23 @@ void mpf_model_op_window(void) {
   m.op_cand_max = 0;
 }
 
+// Frees every buffered observation of a producer, as its op does at the end of its second
+// stage, and returns how many there were.
+static int ob_purge(uint16_t hash, uint64_t run) {
+  int count = 0;
+  for (int i = 0; i < m.ob_count;) {
+    if (m.ob[i].hash == hash) {
+      count++;
+      // the RTL writes an older lane's observation unless the op bypasses its queue
+      if (run > m.cycle + 2) timed_push(m.freeing, &m.freeing_count, m.ob[i].staged ? ++m.ob_seq : m.ob[i].seq, run);
+      ob_remove(i);
+    } else {
+      i++;
+    }
+  }
+  return count;
+}
+
 static void link_op(const record_t *r, const verdict_t *v) {
   int index = r->hash & 511;
   uint16_t tag = r->hash >> 9;
@@ -929,11 +946,11 @@ static void link_op(const record_t *r, const verdict_t *v) {
   op_begin();
   uint64_t run = op_run_cycle(r);
 
-  // a self-observation is lost when the op allocates or skips the entry
+  // an op that allocates or skips the entry loses its self-observation and purges the others
   if (!e->valid || e->tag != tag) {
     m.run[index].active = 0;
     if (!pending) return;
-    if (self_obs) m.counter[CNT_DROP_OB_PURGE]++;
+    m.counter[CNT_DROP_OB_PURGE] += self_obs + ob_purge(r->hash, run);
     if (e->valid && e->hyst) {
       e->hyst = 0;
       return;
@@ -958,17 +975,7 @@ static void link_op(const record_t *r, const verdict_t *v) {
   obs_t applied[4];
   int applied_slot[4];
   int applied_count = 0;
-  int visible = self_obs;
-  for (int i = 0; i < m.ob_count;) {
-    if (m.ob[i].hash == r->hash) {
-      visible++;
-      // the RTL writes an older lane's observation unless the op bypasses its queue
-      if (run > m.cycle + 2) timed_push(m.freeing, &m.freeing_count, m.ob[i].staged ? ++m.ob_seq : m.ob[i].seq, run);
-      ob_remove(i);
-    } else {
-      i++;
-    }
-  }
+  int visible = self_obs + ob_purge(r->hash, run);
   int new_slot = -1;
   int used[4] = {0};
   for (int i = 0; i < taken_count; i++) {

@@ -165,6 +165,8 @@ static int shadow_op(shadow_t *s, const shadow_record_t *r, const shadow_obs_t *
   if (!e->valid && !pending) return 0;
   if (!e->valid || e->tag != tag) {
     if (!pending) return 1;
+    list->count = 0;
+    if (staged_visible) *staged_live = 0;
     if (e->valid && e->hyst) {
       e->hyst = 0;
       return 1;
