@@ -57,12 +57,13 @@ Structure
    * - ``dv/model/mpf_env.c``
      - Page tables per ASID, the memory image, decode and the PC hash.
    * - ``dv/model/mpf_model.c``
-     - Reference model at the RTL's sizes, candidate store.
+     - Reference model at the RTL's sizes, candidate store, and the link op
+       and observation buffer writes over a buffer of any size.
    * - ``dv/model/mpf_unlimited.c``
      - Unlimited model used as the coverage baseline.
    * - ``dv/model/mpf_ob_shadow.c``
-     - Two link tables trained with an unbounded observation buffer, for the
-       check of the per-instance limit.
+     - Two link tables trained by the model's link op with an unbounded
+       observation buffer, for the check of the per-instance limit.
 
 All inputs change at the falling edge of ``clk`` and outputs are sampled
 0.2 ns later, so every transfer seen by a monitor happens at the next rising
@@ -685,10 +686,11 @@ applies at most four, the newest first. This is checked to lose nothing. The
 model trains two further link tables from its own records, both with an
 unbounded buffer (``dv/model/mpf_ob_shadow.c``). The first keeps every
 observation, the second supersedes the oldest of an instance's four as the
-sized buffer does. Both follow the op rules of the sized model, and neither
-sends chain-select flips back. After every op the observations the op
-applied (by identity) and the op's entry are compared, and at the end the
-whole table. An observation is applied only when it is among the four newest
+sized buffer does. Both run the sized model's own op and buffer writes
+(``link_step``, ``link_train`` and ``ob_insert``), with the buffer size and
+the limit per instance as parameters, and neither sends chain-select flips
+back. After every op the observations the op applied (by identity) and the
+op's entry are compared, and at the end the whole table. An observation is applied only when it is among the four newest
 of its producer's hash, so at most three newer ones of its own instance
 exist and the limit never removes it. The kernel tests turn the check on and
 fail on any difference, and ``MPF_MODEL_OB_CHECK`` turns it on for any test.

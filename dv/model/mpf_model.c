@@ -33,16 +33,6 @@ typedef struct {
   int old;
 } chain_t;
 
-typedef struct {
-  int valid;
-  uint16_t hash;
-  uint16_t stamp;
-  uint16_t consumer;
-  uint64_t va;
-  int staged;
-  uint64_t seq;
-} obs_t;
-
 // a buffer entry that the RTL still holds after the model has let it go, and the cycle in
 // which the op that takes it frees it (0 for none)
 typedef struct {
@@ -88,26 +78,6 @@ typedef struct {
   uint64_t duplicate;
   uint64_t ahead;
 } pc_stat_t;
-
-typedef struct {
-  int valid;
-  uint16_t consumer;
-  int64_t beta[4];
-  int usable[4];
-  int q[4];
-} slot_t;
-
-typedef struct {
-  int valid;
-  uint16_t tag;
-  uint64_t last;
-  uint16_t stamp;
-  int hyst;
-  slot_t slot[4];
-  int steady[4];
-  int steady_alpha[4];
-  int64_t steady_beta[4];
-} link_entry_t;
 
 typedef struct {
   int epoch;
@@ -161,8 +131,7 @@ static struct {
   uint16_t group_stamp;
   uint8_t csel[256];
 
-  obs_t ob[OB_ENTRIES + 2];
-  int ob_count;
+  ob_t ob;
   uint64_t ob_seq;
 
   // bank timing of the link ops, for the stale entries of a context switch
@@ -560,9 +529,69 @@ static void stride_notice(const record_t *r, const verdict_t *v, int on) {
 
 // observation buffer
 
-static void ob_remove(int index) {
-  memmove(&m.ob[index], &m.ob[index + 1], (m.ob_count - index - 1) * sizeof(obs_t));
-  m.ob_count--;
+void ob_append(ob_t *ob, const obs_t *o) {
+  if (ob->count == ob->allocated) {
+    ob->allocated = ob->allocated ? ob->allocated * 2 : 32;
+    ob->entry = (obs_t *)realloc(ob->entry, (size_t)ob->allocated * sizeof(obs_t));
+  }
+  ob->entry[ob->count++] = *o;
+}
+
+void ob_remove(ob_t *ob, int index) {
+  memmove(&ob->entry[index], &ob->entry[index + 1], (size_t)(ob->count - index - 1) * sizeof(obs_t));
+  ob->count--;
+}
+
+int ob_holds(const ob_t *ob, uint16_t hash) {
+  for (int i = 0; i < ob->count; i++)
+    if (ob->entry[i].hash == hash) return 1;
+  return 0;
+}
+
+// A newer observation of the same instance and consumer replaces the older, a fifth of one
+// instance supersedes the oldest of its four, and a full buffer expires its oldest entry.
+int ob_insert(ob_t *ob, const obs_t *o) {
+  int outcome = OB_GREW;
+  for (int i = 0; i < ob->count; i++)
+    if (ob->entry[i].hash == o->hash && ob->entry[i].stamp == o->stamp && ob->entry[i].consumer == o->consumer) {
+      ob_remove(ob, i);
+      outcome = OB_REPLACED;
+      break;
+    }
+  if (outcome == OB_GREW && ob->instance_max) {
+    int oldest = -1;
+    int count = 0;
+    for (int i = 0; i < ob->count; i++)
+      if (ob->entry[i].hash == o->hash && ob->entry[i].stamp == o->stamp) {
+        if (oldest < 0) oldest = i;
+        count++;
+      }
+    if (count >= ob->instance_max) {
+      ob_remove(ob, oldest);
+      outcome = OB_SUPERSEDED;
+    }
+  }
+  if (ob->size && ob->count == ob->size) {
+    ob_remove(ob, 0);
+    outcome = OB_EXPIRED;
+  }
+  ob_append(ob, o);
+  ob->entry[ob->count - 1].staged = 0;
+  return outcome;
+}
+
+// takes out the observations staged beside the buffer, in order, to be written
+int ob_take_staged(ob_t *ob, obs_t *staged) {
+  int count = 0;
+  for (int i = 0; i < ob->count;) {
+    if (ob->entry[i].staged) {
+      staged[count++] = ob->entry[i];
+      ob_remove(ob, i);
+    } else {
+      i++;
+    }
+  }
+  return count;
 }
 
 // Ops run in the RTL one per bank and cycle, the oldest integer record of a bank at once when
@@ -601,10 +630,10 @@ static void ob_switch(void) {
     if (m.stale[i].run > m.cycle) m.counter[CNT_DROP_OB_EXPIRE]++;
   m.stale_count = 0;
   timed_trim(m.freeing, &m.freeing_count, m.cycle ? m.cycle - 1 : 0);
-  for (int i = 0; i < m.ob_count; i++) timed_push(m.stale, &m.stale_count, m.ob[i].seq, 0);
+  for (int i = 0; i < m.ob.count; i++) timed_push(m.stale, &m.stale_count, m.ob.entry[i].seq, 0);
   for (int i = 0; i < m.freeing_count; i++) timed_push(m.stale, &m.stale_count, m.freeing[i].seq, m.freeing[i].run);
   m.freeing_count = 0;
-  m.ob_count = 0;
+  m.ob.count = 0;
   for (int i = 1; i < m.stale_count; i++)
     for (int j = i; j > 0 && m.stale[j].seq < m.stale[j - 1].seq; j--) {
       timed_obs_t t = m.stale[j];
@@ -615,49 +644,23 @@ static void ob_switch(void) {
 
 // a new entry takes the place of the oldest stale one when the buffer is full
 static void ob_make_room(void) {
-  if (!m.stale_count || m.stale_count + m.ob_count + m.freeing_count < OB_ENTRIES) return;
+  if (!m.stale_count || m.stale_count + m.ob.count + m.freeing_count <= OB_ENTRIES) return;
   if (m.stale[0].run) m.counter[CNT_DROP_OB_EXPIRE]++;
   memmove(&m.stale[0], &m.stale[1], (m.stale_count - 1) * sizeof(timed_obs_t));
   m.stale_count--;
 }
 
-// A newer observation of the same instance and consumer replaces the older, a fifth of one
-// instance supersedes the oldest of its four, and a full buffer expires its oldest entry.
-static void ob_insert(const obs_t *o) {
-  int grows = 1;
-  for (int i = 0; i < m.ob_count; i++)
-    if (m.ob[i].hash == o->hash && m.ob[i].stamp == o->stamp && m.ob[i].consumer == o->consumer) {
-      ob_remove(i);
-      grows = 0;
-      break;
-    }
-  if (grows) {
-    int oldest = -1;
-    int count = 0;
-    for (int i = 0; i < m.ob_count; i++)
-      if (m.ob[i].hash == o->hash && m.ob[i].stamp == o->stamp) {
-        if (oldest < 0) oldest = i;
-        count++;
-      }
-    if (count >= OB_INSTANCE_MAX) {
-      ob_remove(oldest);
-      m.counter[CNT_OB_SUPERSEDED]++;
-      grows = 0;
-    }
-  }
-  if (m.ob_count == OB_ENTRIES) {
-    ob_remove(0);
-    m.counter[CNT_DROP_OB_EXPIRE]++;
-    grows = 0;
-  }
-  if (grows) ob_make_room();
-  m.ob[m.ob_count] = *o;
-  m.ob[m.ob_count++].seq = ++m.ob_seq;
+static void ob_write(obs_t *o) {
+  o->seq = ++m.ob_seq;
+  int outcome = ob_insert(&m.ob, o);
+  if (outcome == OB_SUPERSEDED) m.counter[CNT_OB_SUPERSEDED]++;
+  if (outcome == OB_EXPIRED) m.counter[CNT_DROP_OB_EXPIRE]++;
+  if (outcome == OB_GREW) ob_make_room();
 }
 
 // link table
 
-static int best_alpha(const slot_t *s) {
+int best_alpha(const slot_t *s) {
   int best = 0;
   for (int i = 1; i < 4; i++)
     if (s->q[i] > s->q[best]) best = i;
@@ -669,7 +672,7 @@ static int beta_matches(const slot_t *s, int alpha_index, uint64_t va, uint64_t 
   return fits48(beta) && s->usable[alpha_index] && s->beta[alpha_index] == (int64_t)beta;
 }
 
-static void apply_obs(link_entry_t *e, const obs_t *o, int index) {
+static void link_apply(link_entry_t *e, const obs_t *o, int index, link_step_t *step) {
   slot_t *s = &e->slot[index];
   int fresh = !(s->valid && s->consumer == o->consumer);
   int recognized = 0;
@@ -687,11 +690,104 @@ static void apply_obs(link_entry_t *e, const obs_t *o, int index) {
   }
   s->valid = 1;
   s->consumer = o->consumer;
-  if (recognized) m.counter[CNT_OBS_RECOGNIZED]++;
-  if (!fresh && !s->q[0] && !s->q[1] && !s->q[2] && !s->q[3]) {
-    m.csel[o->consumer & 0xff] ^= 1;
-    m.flips++;
+  step->recognized += recognized;
+  if (!fresh && !s->q[0] && !s->q[1] && !s->q[2] && !s->q[3]) step->flip[step->flip_count++] = o->consumer;
+}
+
+// frees every buffered observation of a producer and returns how many there were
+static int ob_purge(ob_t *ob, uint16_t hash) {
+  int count = 0;
+  for (int i = 0; i < ob->count;) {
+    if (ob->entry[i].hash == hash) {
+      count++;
+      ob_remove(ob, i);
+    } else {
+      i++;
+    }
   }
+  return count;
+}
+
+// The op of a producer record on its entry: tag check, allocation, the observations it takes,
+// purges and applies, and their slots. Training waits for link_train, so that predictions can
+// use the entry as read.
+int link_step(link_entry_t *e, ob_t *ob, uint16_t hash, uint16_t stamp, uint64_t value, const obs_t *self,
+              link_step_t *step) {
+  uint16_t tag = hash >> 9;
+  int pending = self != NULL || ob_holds(ob, hash);
+  memset(step, 0, sizeof(*step));
+  step->stamp = stamp;
+  step->value = value;
+  step->new_slot = -1;
+  if (!e->valid && !pending) {
+    step->kind = LINK_NONE;
+    return step->kind;
+  }
+
+  // an op that allocates or skips the entry loses its self-observation and purges the others
+  if (!e->valid || e->tag != tag) {
+    if (!pending) {
+      step->kind = LINK_SKIP;
+      return step->kind;
+    }
+    step->purged = (self != NULL) + ob_purge(ob, hash);
+    if (e->valid && e->hyst) {
+      e->hyst = 0;
+      step->kind = LINK_HYST;
+      return step->kind;
+    }
+    memset(e, 0, sizeof(*e));
+    e->valid = 1;
+    e->tag = tag;
+    e->last = value;
+    e->stamp = stamp;
+    step->kind = LINK_ALLOC;
+    return step->kind;
+  }
+
+  // candidate observations: the self-observation, then the buffer newest first, four at most
+  obs_t taken[4];
+  int taken_count = 0;
+  if (self) taken[taken_count++] = *self;
+  for (int i = ob->count - 1; i >= 0 && taken_count < 4; i--)
+    if (ob->entry[i].hash == hash) taken[taken_count++] = ob->entry[i];
+
+  // every visible observation of the producer leaves the buffer, applied or purged
+  int visible = (self != NULL) + ob_purge(ob, hash);
+  int used[4] = {0};
+  for (int i = 0; i < taken_count; i++) {
+    if (taken[i].stamp != e->stamp) continue;
+    int slot = -1;
+    for (int k = 0; k < 4; k++)
+      if (e->slot[k].valid && e->slot[k].consumer == taken[i].consumer) slot = k;
+    if (slot < 0) {
+      if (step->new_slot >= 0) continue;
+      for (int k = 0; k < 4 && slot < 0; k++)
+        if (!e->slot[k].valid && !used[k]) slot = k;
+      if (slot < 0)
+        for (int k = 0; k < 4; k++)
+          if (!used[k] && (slot < 0 || e->slot[k].q[best_alpha(&e->slot[k])] <
+                                           e->slot[slot].q[best_alpha(&e->slot[slot])]))
+            slot = k;
+      if (slot < 0) continue;
+      step->new_slot = slot;
+    }
+    used[slot] = 1;
+    step->applied_slot[step->applied_count] = slot;
+    step->applied[step->applied_count++] = taken[i];
+  }
+  step->purged = visible - step->applied_count;
+  step->kind = LINK_HIT;
+  return step->kind;
+}
+
+void link_train(link_entry_t *e, link_step_t *step) {
+  for (int i = 0; i < step->applied_count; i++) link_apply(e, &step->applied[i], step->applied_slot[i], step);
+  e->hyst = 0;
+  for (int k = 0; k < 4; k++)
+    if (e->slot[k].valid && e->slot[k].q[best_alpha(&e->slot[k])] >= 2) e->hyst = 1;
+  e->last = step->value;
+  e->stamp = step->stamp;
 }
 
 // chase needs
@@ -917,89 +1013,31 @@ void mpf_model_op_window(void) {
   m.op_cand_max = 0;
 }
 
-// Frees every buffered observation of a producer, as its op does at the end of its second
-// stage, and returns how many there were.
-static int ob_purge(uint16_t hash, uint64_t run) {
-  int count = 0;
-  for (int i = 0; i < m.ob_count;) {
-    if (m.ob[i].hash == hash) {
-      count++;
-      // the RTL writes an older lane's observation unless the op bypasses its queue
-      if (run > m.cycle + 2) timed_push(m.freeing, &m.freeing_count, m.ob[i].staged ? ++m.ob_seq : m.ob[i].seq, run);
-      ob_remove(i);
-    } else {
-      i++;
-    }
-  }
-  return count;
-}
-
 static void link_op(const record_t *r, const verdict_t *v) {
   int index = r->hash & 511;
-  uint16_t tag = r->hash >> 9;
   link_entry_t *e = &m.link[index];
-  int self_obs = r->obs.valid && r->obs.hash == r->hash;
-  int pending = self_obs;
-  for (int i = 0; i < m.ob_count && !pending; i++)
-    if (m.ob[i].hash == r->hash) pending = 1;
-  if (!e->valid && !pending) return;
+  const obs_t *self_obs = r->obs.valid && r->obs.hash == r->hash ? &r->obs : NULL;
+  if (!e->valid && !self_obs && !ob_holds(&m.ob, r->hash)) return;
   op_begin();
   uint64_t run = op_run_cycle(r);
 
-  // an op that allocates or skips the entry loses its self-observation and purges the others
-  if (!e->valid || e->tag != tag) {
+  // the RTL writes an older lane's observation unless the op bypasses its queue
+  if (run > m.cycle + 2)
+    for (int i = 0; i < m.ob.count; i++)
+      if (m.ob.entry[i].hash == r->hash)
+        timed_push(m.freeing, &m.freeing_count, m.ob.entry[i].staged ? ++m.ob_seq : m.ob.entry[i].seq, run);
+
+  link_step_t step;
+  link_step(e, &m.ob, r->hash, r->stamp, r->value, self_obs, &step);
+  m.counter[CNT_DROP_OB_PURGE] += step.purged;
+  if (step.kind != LINK_HIT) {
     m.run[index].active = 0;
-    if (!pending) return;
-    m.counter[CNT_DROP_OB_PURGE] += self_obs + ob_purge(r->hash, run);
-    if (e->valid && e->hyst) {
-      e->hyst = 0;
-      return;
-    }
-    memset(e, 0, sizeof(*e));
-    e->valid = 1;
-    e->tag = tag;
-    e->last = r->value;
-    e->stamp = r->stamp;
-    m.counter[CNT_LINKS_ALLOCATED]++;
+    if (step.kind == LINK_ALLOC) m.counter[CNT_LINKS_ALLOCATED]++;
     return;
   }
-
-  // candidate observations: the self-observation, then the buffer newest first, four at most
-  obs_t taken[4];
-  int taken_count = 0;
-  if (self_obs) taken[taken_count++] = r->obs;
-  for (int i = m.ob_count - 1; i >= 0 && taken_count < 4; i--)
-    if (m.ob[i].hash == r->hash) taken[taken_count++] = m.ob[i];
-
-  // every visible observation of the producer leaves the buffer, applied or purged
-  obs_t applied[4];
-  int applied_slot[4];
-  int applied_count = 0;
-  int visible = self_obs + ob_purge(r->hash, run);
-  int new_slot = -1;
-  int used[4] = {0};
-  for (int i = 0; i < taken_count; i++) {
-    if (taken[i].stamp != e->stamp) continue;
-    int slot = -1;
-    for (int k = 0; k < 4; k++)
-      if (e->slot[k].valid && e->slot[k].consumer == taken[i].consumer) slot = k;
-    if (slot < 0) {
-      if (new_slot >= 0) continue;
-      for (int k = 0; k < 4 && slot < 0; k++)
-        if (!e->slot[k].valid && !used[k]) slot = k;
-      if (slot < 0)
-        for (int k = 0; k < 4; k++)
-          if (!used[k] && (slot < 0 || e->slot[k].q[best_alpha(&e->slot[k])] <
-                                           e->slot[slot].q[best_alpha(&e->slot[slot])]))
-            slot = k;
-      if (slot < 0) continue;
-      new_slot = slot;
-    }
-    used[slot] = 1;
-    applied_slot[applied_count] = slot;
-    applied[applied_count++] = taken[i];
-  }
-  m.counter[CNT_DROP_OB_PURGE] += visible - applied_count;
+  const obs_t *applied = step.applied;
+  int applied_count = step.applied_count;
+  int new_slot = step.new_slot;
 
   // predictions from the entry as read
   int pred[4] = {0};
@@ -1100,12 +1138,10 @@ static void link_op(const record_t *r, const verdict_t *v) {
   }
 
   // training
-  for (int i = 0; i < applied_count; i++) apply_obs(e, &applied[i], applied_slot[i]);
-  e->hyst = 0;
-  for (int k = 0; k < 4; k++)
-    if (e->slot[k].valid && e->slot[k].q[best_alpha(&e->slot[k])] >= 2) e->hyst = 1;
-  e->last = r->value;
-  e->stamp = r->stamp;
+  link_train(e, &step);
+  m.counter[CNT_OBS_RECOGNIZED] += step.recognized;
+  for (int i = 0; i < step.flip_count; i++) m.csel[step.flip[i] & 0xff] ^= 1;
+  m.flips += step.flip_count;
 }
 
 // retire interface
@@ -1120,8 +1156,11 @@ void mpf_model_reset(void) {
   free(m.bucket);
   free(m.pc_stat);
   free(m.need);
+  free(m.ob.entry);
   int epoch = m.epoch;
   memset(&m, 0, sizeof(m));
+  m.ob.size = OB_ENTRIES;
+  m.ob.instance_max = OB_INSTANCE_MAX;
   m.epoch = epoch + 1;
   m.ctrl = 0x3f;
   m.d = 4;
@@ -1266,8 +1305,9 @@ void mpf_model_group_end(void) {
       op_end();
     }
     if (m.rec[i].obs.valid && m.rec[i].obs.hash != m.rec[i].hash) {
-      m.ob[m.ob_count] = m.rec[i].obs;
-      m.ob[m.ob_count++].staged = 1;
+      obs_t staged = m.rec[i].obs;
+      staged.staged = 1;
+      ob_append(&m.ob, &staged);
     }
   }
 
@@ -1282,17 +1322,8 @@ void mpf_model_group_end(void) {
   timed_trim(m.stale, &m.stale_count, m.cycle + 2);
   timed_trim(m.freeing, &m.freeing_count, m.cycle + 2);
   obs_t staged[2];
-  int staged_count = 0;
-  for (int i = 0; i < m.ob_count;) {
-    if (m.ob[i].staged) {
-      staged[staged_count] = m.ob[i];
-      staged[staged_count++].staged = 0;
-      ob_remove(i);
-    } else {
-      i++;
-    }
-  }
-  for (int i = 0; i < staged_count; i++) ob_insert(&staged[i]);
+  int staged_count = ob_take_staged(&m.ob, staged);
+  for (int i = 0; i < staged_count; i++) ob_write(&staged[i]);
 }
 
 // results

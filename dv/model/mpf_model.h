@@ -83,6 +83,76 @@ uint64_t unl_l_count(void);
 uint64_t unl_consumers(void);
 int64_t unl_stat(int which);
 
+// link table and observation buffer, shared by the model and the unbounded buffer check
+typedef struct {
+  int valid;
+  uint16_t hash;
+  uint16_t stamp;
+  uint16_t consumer;
+  uint64_t va;
+  int staged;
+  uint64_t seq;
+} obs_t;
+
+// observations in program order; size 0 means unbounded, instance_max 0 no limit per instance
+typedef struct {
+  obs_t *entry;
+  int count;
+  int allocated;
+  int size;
+  int instance_max;
+} ob_t;
+
+enum { OB_GREW, OB_REPLACED, OB_SUPERSEDED, OB_EXPIRED };
+
+void ob_append(ob_t *ob, const obs_t *o);
+void ob_remove(ob_t *ob, int index);
+int ob_holds(const ob_t *ob, uint16_t hash);
+int ob_insert(ob_t *ob, const obs_t *o);
+int ob_take_staged(ob_t *ob, obs_t *staged);
+
+typedef struct {
+  int valid;
+  uint16_t consumer;
+  int64_t beta[4];
+  int usable[4];
+  int q[4];
+} slot_t;
+
+typedef struct {
+  int valid;
+  uint16_t tag;
+  uint64_t last;
+  uint16_t stamp;
+  int hyst;
+  slot_t slot[4];
+  int steady[4];
+  int steady_alpha[4];
+  int64_t steady_beta[4];
+} link_entry_t;
+
+enum { LINK_NONE, LINK_SKIP, LINK_HYST, LINK_ALLOC, LINK_HIT };
+
+// one producer op: what it found, applied and purged, then what training reported
+typedef struct {
+  int kind;
+  uint16_t stamp;
+  uint64_t value;
+  obs_t applied[4];
+  int applied_slot[4];
+  int applied_count;
+  int new_slot;
+  int purged;
+  int recognized;
+  uint16_t flip[4];
+  int flip_count;
+} link_step_t;
+
+int best_alpha(const slot_t *s);
+int link_step(link_entry_t *e, ob_t *ob, uint16_t hash, uint16_t stamp, uint64_t value, const obs_t *self,
+              link_step_t *step);
+void link_train(link_entry_t *e, link_step_t *step);
+
 // link tables trained with an unbounded observation buffer, with and without the limit per
 // producer instance
 typedef struct {
