@@ -1410,6 +1410,37 @@ Running
 ``+VERBOSE`` prints every request, and the environment variable
 ``MPF_MODEL_DEBUG`` prints every link op of the model.
 
+The unit testbenches of ``mpf_chase``, ``mpf_link_ob``, ``mpf_req`` and
+``mpf_xlat`` are built and run by one script, ``dv/unit/run_unit.sh UNIT SEED
+FILE...``, which ``dv/unit.mk`` calls with the file list of each unit.
+
+.. list-table:: ``dv/unit/run_unit.sh``
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Value
+   * - Top module
+     - ``tb_UNIT``
+   * - Include folders
+     - ``rtl`` and ``dv/unit/UNIT``
+   * - Build folder
+     - ``$BUILD/UNIT`` (``build/UNIT`` when ``BUILD`` is unset), with
+       ``build.log`` and ``run.log``
+   * - Verilator
+     - Assertions on, ``--x-initial unique --x-assign unique``, ``NPROC``
+       jobs (2 when unset)
+   * - Seed
+     - ``+verilator+seed`` and ``+seed``: 7 for ``test-unit-chase``, 11 for
+       ``test-unit-ob``, ``SEED`` (1 when unset) for ``test-unit-req`` and
+       ``test-unit-xlat``
+   * - Last line
+     - The testbench's ``N passed, N failed``, or ``0 passed, 1 failed`` when
+       the build fails or the run ends without that line
+   * - Exit status
+     - Non-zero when a case failed, the simulation exited non-zero, the
+       build failed or the run ended early
+
 Gate-level checks
 -----------------
 
