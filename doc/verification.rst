@@ -57,12 +57,13 @@ Structure
    * - ``dv/model/mpf_env.c``
      - Page tables per ASID, the memory image, decode and the PC hash.
    * - ``dv/model/mpf_model.c``
-     - Reference model at the RTL's sizes, candidate store.
+     - Reference model at the RTL's sizes, candidate store, and the link op
+       and observation buffer writes over a buffer of any size.
    * - ``dv/model/mpf_unlimited.c``
      - Unlimited model used as the coverage baseline.
    * - ``dv/model/mpf_ob_shadow.c``
-     - Two link tables trained with an unbounded observation buffer, for the
-       check of the per-instance limit.
+     - Two link tables trained by the model's link op with an unbounded
+       observation buffer, for the check of the per-instance limit.
 
 All inputs change at the falling edge of ``clk`` and outputs are sampled
 0.2 ns later, so every transfer seen by a monitor happens at the next rising
@@ -396,8 +397,8 @@ older lanes of its own group and of earlier groups. It takes its
 self-observation first and then the buffer's observations of its hash, newest
 first, four at most. Every visible observation of the producer leaves the
 buffer, and those not applied count as purged. An op that misses its tag
-counts its self-observation as purged, whether it allocates the entry or
-clears its hysteresis bit. Only one consumer without a
+purges them all and its self-observation too, whether it allocates the entry
+or clears its hysteresis bit. Only one consumer without a
 slot takes a slot in one op. An unusable ``beta_i`` leaves ``Q = 0``. A slot
 taken in the op does not predict. The chain-select bit flips when an applied
 observation of an existing slot leaves all four ``Q`` at 0.
@@ -685,10 +686,11 @@ applies at most four, the newest first. This is checked to lose nothing. The
 model trains two further link tables from its own records, both with an
 unbounded buffer (``dv/model/mpf_ob_shadow.c``). The first keeps every
 observation, the second supersedes the oldest of an instance's four as the
-sized buffer does. Both follow the op rules of the sized model, and neither
-sends chain-select flips back. After every op the observations the op
-applied (by identity) and the op's entry are compared, and at the end the
-whole table. An observation is applied only when it is among the four newest
+sized buffer does. Both run the sized model's own op and buffer writes
+(``link_step``, ``link_train`` and ``ob_insert``), with the buffer size and
+the limit per instance as parameters, and neither sends chain-select flips
+back. After every op the observations the op applied (by identity) and the
+op's entry are compared, and at the end the whole table. An observation is applied only when it is among the four newest
 of its producer's hash, so at most three newer ones of its own instance
 exist and the limit never removes it. The kernel tests turn the check on and
 fail on any difference, and ``MPF_MODEL_OB_CHECK`` turns it on for any test.
@@ -1407,6 +1409,37 @@ Running
 
 ``+VERBOSE`` prints every request, and the environment variable
 ``MPF_MODEL_DEBUG`` prints every link op of the model.
+
+The unit testbenches of ``mpf_chase``, ``mpf_link_ob``, ``mpf_req`` and
+``mpf_xlat`` are built and run by one script, ``dv/unit/run_unit.sh UNIT SEED
+FILE...``, which ``dv/unit.mk`` calls with the file list of each unit.
+
+.. list-table:: ``dv/unit/run_unit.sh``
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Value
+   * - Top module
+     - ``tb_UNIT``
+   * - Include folders
+     - ``rtl`` and ``dv/unit/UNIT``
+   * - Build folder
+     - ``$BUILD/UNIT`` (``build/UNIT`` when ``BUILD`` is unset), with
+       ``build.log`` and ``run.log``
+   * - Verilator
+     - Assertions on, ``--x-initial unique --x-assign unique``, ``NPROC``
+       jobs (2 when unset)
+   * - Seed
+     - ``+verilator+seed`` and ``+seed``: 7 for ``test-unit-chase``, 11 for
+       ``test-unit-ob``, ``SEED`` (1 when unset) for ``test-unit-req`` and
+       ``test-unit-xlat``
+   * - Last line
+     - The testbench's ``N passed, N failed``, or ``0 passed, 1 failed`` when
+       the build fails or the run ends without that line
+   * - Exit status
+     - Non-zero when a case failed, the simulation exited non-zero, the
+       build failed or the run ended early
 
 Gate-level checks
 -----------------
