@@ -505,6 +505,8 @@ function automatic void need_collect();
     longint line = physical_line(longint'(va));
     longint unsigned source = longint'(mpf_model_chase_info(2));
     need_total[kind]++;
+    timing_note_chase(int'(mpf_model_chase_info(0)),
+                      kind == NeedHopRead || kind == NeedHopConsumer);
     if (kind == NeedHopRead) begin
       hop_op_cycle.push_back(cycle);
       hop_op_next.push_back(longint'(va));

@@ -14,6 +14,17 @@ function automatic void timing_measure(string name);
       tm_covered, tm_misses), tm_covered_vread, prefetches, useful, percent(useful, prefetches),
       issued[`MPF_REQ_VREAD],
       user_loads_driven == 0 ? 0.0 : 1000.0 * real'(requests) / real'(user_loads_driven));
+  $display(
+      "MEASURE timing %s: covered by stride %0d, direct %0d, run-ahead %0d, hop %0d, value read %0d; timely %0d, late %0d",
+      name, tm_covered_by[SourceStride], tm_covered_by[SourceDirect], tm_covered_by[SourceRunahead],
+      tm_covered_by[SourceHop], tm_covered_by[SourceValueRead], tm_timely, tm_late);
+  if (tm_covered_by[SourceUnknown] > 0)
+    fail($sformatf(
+         "%0d covered misses by chase prefetches of producers the model never chased",
+         tm_covered_by[SourceUnknown]
+         ));
+  expect_eq("covered misses by source", tm_covered_by.sum(), tm_covered);
+  expect_eq("covered misses timely or late", tm_timely + tm_late, tm_covered);
 endfunction
 
 import "DPI-C" function real mpf_timing_floor(

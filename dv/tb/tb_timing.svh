@@ -34,8 +34,30 @@ longint l2_used[L2Sets][L2Ways];
 longint l2_ready[L2Sets][L2Ways];
 longint cache_clock = 0;
 
-// lines the block requested that no demand has used yet, and the kind of request
-int block_lines[longint];
+// sources of a covered miss, from the type and pf_id of the line's first request
+localparam int SourceStride = 0;
+localparam int SourceDirect = 1;
+localparam int SourceRunahead = 2;
+localparam int SourceHop = 3;
+localparam int SourceValueRead = 4;
+localparam int SourceUnknown = 5;
+localparam int Sources = 6;
+
+typedef struct {
+  int source;
+  longint back;
+} block_request_t;
+
+// lines the block requested that no demand has used yet, with the source of the first request
+// and the cycle its line returns
+block_request_t block_lines[longint];
+
+// kind of the last chase the model asked of each link index, 1 for a hop chase
+bit chase_hop[int];
+
+// The L2 latency of a block request is drawn from a generator of its own, so that the draws
+// of the demand loads, and with them every other figure of the replay, stay as they were.
+longint unsigned return_rng_state = 64'h9e37_79b9_7f4a_7c15;
 
 longint tm_demands = 0;
 longint tm_l1_hits = 0;
@@ -44,6 +66,9 @@ longint tm_memory = 0;
 longint tm_misses = 0;
 longint tm_covered = 0;
 longint tm_covered_vread = 0;
+longint tm_covered_by[Sources];
+longint tm_timely = 0;
+longint tm_late = 0;
 longint tm_first_retire = -1;
 longint tm_last_retire = 0;
 
@@ -64,6 +89,7 @@ function automatic void timing_reset();
     l2_ready[s][w] = 0;
   end
   block_lines.delete();
+  chase_hop.delete();
 endfunction
 
 // integer registers read and written, from the major opcode
@@ -173,19 +199,62 @@ function automatic void l2_fill(longint line, longint ready);
   l2_used[set][way] = ++cache_clock;
 endfunction
 
-// a prefetch to the L1 lands in both levels, a prefetch to the L2 or a value read in the L2
+function automatic void timing_note_chase(int producer, bit hop);
+  chase_hop[producer] = hop;
+endfunction
+
+// Run-ahead and hop consumer prefetches carry the same link pf_id, so a chase prefetch takes
+// the kind of the last chase the model asked of its producer.
+function automatic int request_source(bit [1:0] req_type, bit [11:0] pf_id);
+  int producer = int'(pf_id[10:2]);
+  if (req_type == `MPF_REQ_VREAD) return SourceValueRead;
+  if (!pf_id[11]) return SourceStride;
+  if (req_type == `MPF_REQ_PF_L1) return SourceDirect;
+  if (!chase_hop.exists(producer)) return SourceUnknown;
+  return chase_hop[producer] ? SourceHop : SourceRunahead;
+endfunction
+
+function automatic longint return_latency();
+  return_rng_state ^= return_rng_state << 13;
+  return_rng_state ^= return_rng_state >> 7;
+  return_rng_state ^= return_rng_state << 17;
+  return longint'(L2HitMin) + longint'(return_rng_state % 64'(L2HitMax - L2HitMin + 1));
+endfunction
+
+// A prefetch to the L2 of a line the L2 holds is back once that line is. Any other request of
+// such a line takes an L2 latency, and a request of a line the L2 lacks takes the memory's.
+function automatic longint request_back(bit [1:0] req_type, longint line);
+  int way = l2_find(line);
+  longint ready, back;
+  if (way < 0) return cycle + MemoryCycles;
+  ready = l2_ready[int'(line%L2Sets)][way];
+  back  = req_type == `MPF_REQ_PF_L2 ? cycle : cycle + return_latency();
+  return ready > back ? ready : back;
+endfunction
+
+// The replay places a requested line in the caches at once. Its return cycle only decides
+// whether a miss it covers counts as late.
 function automatic void timing_block_request(bit [1:0] req_type, bit [49:0] line);
+  block_request_t request;
   if (!timing_mode) return;
+  if (!block_lines.exists(longint'(line))) begin
+    request.source = request_source(req_type, m_l2_req_pf_id);
+    request.back = request_back(req_type, longint'(line));
+    block_lines[longint'(line)] = request;
+  end
   l2_fill(longint'(line), cycle);
   if (req_type == `MPF_REQ_PF_L1) l1_fill(longint'(line), cycle, 1'b1);
-  if (!block_lines.exists(longint'(line))) block_lines[longint'(line)] = int'(req_type);
 endfunction
 
 function automatic void timing_count_miss(longint line);
   tm_misses++;
   if (block_lines.exists(line)) begin
+    block_request_t request = block_lines[line];
     tm_covered++;
-    if (block_lines[line] == int'(`MPF_REQ_VREAD)) tm_covered_vread++;
+    tm_covered_by[request.source]++;
+    if (request.source == SourceValueRead) tm_covered_vread++;
+    if (cycle < request.back) tm_late++;
+    else tm_timely++;
     block_lines.delete(line);
   end
 endfunction
