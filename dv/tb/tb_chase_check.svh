@@ -323,16 +323,16 @@ function automatic longint need_seen(int kind, longint line, int pf_id);
   return need_last_read.exists(line) ? need_last_read[line] : -1;
 endfunction
 
-// A need is met at once when its line is in the filter window or, for a read, the value
-// buffer, because a request for it would then be dropped or served without a transfer, or
-// when a request of its kind went out within the lookback, because a chase may run ahead of
-// its producer.
+// A need is met at once when a request of its kind went out within the lookback, because a
+// chase may run ahead of its producer. A consumer need is also met when its line is in the
+// filter window, where its prefetch would be dropped as a duplicate. A read need is also met
+// when its line is in the value buffer, but never by a prefetch of the line in the filter,
+// because a prefetch brings the chain tracker no value.
 function automatic bit need_met_before(int kind, longint line, int pf_id);
   longint seen = need_seen(kind, line, pf_id);
   if (seen >= 0 && seen >= cycle - NeedLookback) return 1'b1;
-  foreach (filter_history[i]) if (filter_history[i] == line) return 1'b1;
-  if (!need_consumer(kind)) foreach (returned_lines[i]) if (returned_lines[i] == line) return 1'b1;
-  return 1'b0;
+  if (need_consumer(kind)) return line_in_filter(line);
+  return line_in_buffer(line);
 endfunction
 
 function automatic void hop_cut_note(int producer, longint at);
@@ -358,6 +358,12 @@ function automatic bit line_in_buffer(longint line);
   return 1'b0;
 endfunction
 
+// a value read of the line would meet an earlier value read of it in the filter
+function automatic bit read_filtered(longint line);
+  longint seen = need_seen(NeedRunaheadRead, line, 0);
+  return seen >= 0 && seen >= cycle - NeedLookback && line_in_filter(line) && !line_in_buffer(line);
+endfunction
+
 // An op whose entry was never allocated, or whose read was lost, loses its read and every
 // consumer prefetch under one counted ending. Once a consumer prefetch of the op has issued,
 // the entry had its word, so each other unmet need of the op stands for its own ending. A
@@ -372,10 +378,11 @@ function automatic void op_settle(longint op);
   end else need_endings++;
 endfunction
 
-// Excuses tied to the need's own chase, by its line, its source line and its link: a request
-// of the line that met the filter first, a source read that met the filter so that no word
-// came, an error answer, the link disabled by the accuracy monitor, or a hop chase working
-// behind its producer.
+// Excuses tied to the need's own chase, by its line, its source line and its link: for a
+// consumer, a request of the line that met the filter first or a source read that met an
+// earlier value read in the filter so that no word came, an error answer, the link disabled
+// by the accuracy monitor, or a hop chase working behind its producer. A prefetch of a read
+// need's line excuses nothing.
 typedef enum int {
   NeedMet,
   NeedFiltered,
@@ -410,9 +417,8 @@ function automatic need_outcome_e need_outcome(chase_need_t need);
       end
     if (!word_came && line_within(LineRequested, need.line, need.start, need.deadline))
       return NeedFiltered;
-  end else begin
-    if (line_within(LineRequested, need.line, need.start, need.deadline)) return NeedFiltered;
-    if (line_within(LineErrored, need.line, need.start, need.deadline)) return NeedErrored;
+  end else if (line_within(LineErrored, need.line, need.start, need.deadline)) begin
+    return NeedErrored;
   end
   return NeedUnmet;
 endfunction
@@ -538,14 +544,6 @@ function automatic void need_collect();
               0
           )
       );
-    if (kind == NeedHopRead && line >= 0 && need_seen(
-            kind, line, pf_id
-        ) < cycle - NeedLookback && line_in_filter(
-            line
-        ) && !line_in_buffer(
-            line
-        ))
-      hop_cut_note(pf_id, cycle);
     if (line < 0 || need_met_before(kind, line, pf_id)) begin
       need_before[kind]++;
       continue;
@@ -555,7 +553,7 @@ function automatic void need_collect();
     need.pf_id = pf_id;
     need.line = line;
     need.source_line = physical_line(source);
-    need.source_filtered = line_in_filter(need.source_line) && !line_in_buffer(need.source_line);
+    need.source_filtered = read_filtered(need.source_line);
     need.va = va;
     need.op = mpf_model_chase_op();
     need.run = kind == NeedRunaheadRead || kind == NeedRunaheadConsumer ? mpf_model_chase_info(1) :
