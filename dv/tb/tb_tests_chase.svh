@@ -196,6 +196,50 @@ task automatic test_list_payload();
   expect_eq("unmet hop consumer needs", need_unmet[NeedHopConsumer], 0);
 endtask
 
+// index walks of stride 8, each with its own code and array, whose first run-ahead reads
+// fall in the lines that the walk's stride prefetches reached before its link predicted.
+// The targets fit in the micro-TLB so that no consumer prefetch is lost to the miss queue.
+
+localparam int StrideLineWalks = 4;
+localparam int StrideLineSteps = 150;
+localparam int StrideLineSpan = 2048;
+localparam int StrideLineIdle = 6;
+localparam int StrideLineMinNeeds = 400;
+
+function automatic longint runahead_consumer_prefetches();
+  longint count = 0;
+  foreach (need_last_prefetch[key]) if (key[11]) count++;
+  return count;
+endfunction
+
+task automatic test_runahead_stride_line();
+  longint read_met, consumer_met, consumer_prefetches;
+  start();
+  configure(CtrlAll, 4, 16);
+  for (int walk = 0; walk < StrideLineWalks; walk++) begin
+    longint unsigned pc = CodeBase + 64'h100 * longint'(walk);
+    longint unsigned base = IndexBase + 64'h1_0000 * longint'(walk);
+    index_setup(1, pc, StrideLineSteps, StrideLineSpan, 3, base);
+    index_loop(1, pc, 0, StrideLineSteps, StrideLineIdle, base);
+  end
+  wait_retired();
+  check_end();
+
+  read_met = need_before[NeedRunaheadRead] + need_issued[NeedRunaheadRead];
+  consumer_met = need_before[NeedRunaheadConsumer] + need_issued[NeedRunaheadConsumer];
+  consumer_prefetches = runahead_consumer_prefetches();
+  $display(
+      "MEASURE %s: run-ahead read needs %0d, met by value reads %0d, consumer needs %0d, met %0d, consumer prefetches from run-ahead words %0d, stride prefetches %0d, value reads %0d, DROP_FILTER %0d",
+      test_name, need_total[NeedRunaheadRead], read_met, need_total[NeedRunaheadConsumer],
+      consumer_met, consumer_prefetches, issued[`MPF_REQ_PF_L2] - consumer_prefetches,
+      issued[`MPF_REQ_VREAD], counter_value[`MPF_CNT_DROP_FILTER]);
+
+  // the scoreboard fails any line requested twice within the filter window
+  expect_ge("run-ahead read needs", need_total[NeedRunaheadRead], StrideLineMinNeeds);
+  expect_eq("run-ahead read needs met by a value read", read_met, need_total[NeedRunaheadRead]);
+  expect_eq("run-ahead consumer needs met", consumer_met, need_total[NeedRunaheadConsumer]);
+endtask
+
 // cyclic-lists trace: value reads must reach the 64- and 1,500-node lists while they are walked
 
 localparam int CyclicWalkSteps = 2500;
@@ -241,7 +285,12 @@ function automatic void trace_chase_finish(string name);
             cyclic_walk_line[4].num() / (timing_mode ? 2 : 16));
 endfunction
 
-string chase_test_names[$] = '{"list_switch", "stride_change", "list_payload"};
+string chase_test_names[$] = '{
+    "list_switch",
+    "stride_change",
+    "list_payload",
+    "runahead_stride_line"
+};
 
 function automatic int chase_test_number(string name);
   foreach (chase_test_names[i]) if (chase_test_names[i] == name) return 300 + i;
@@ -269,5 +318,11 @@ end
 initial begin
   wait (selected == 302);
   test_list_payload();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 303);
+  test_runahead_stride_line();
   finish_test();
 end
