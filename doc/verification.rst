@@ -157,6 +157,187 @@ Each timing test prints one ``MEASURE timing`` line with these figures:
    * - Cycles
      - From the first to the last retire.
 
+A second ``MEASURE timing`` line divides the covered misses by the source of
+the first request of the line and by whether that request was late. The
+source is read from ``m_l2_req_type`` and ``m_l2_req_pf_id`` as the request
+transfers. The replay runs at the reset value of ``CTRL``, so a direct
+candidate is a prefetch to the L1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Source
+     - Request
+   * - Stride
+     - Prefetch to the L2 with a stride ``pf_id`` (bit 11 clear).
+   * - Direct
+     - Prefetch to the L1.
+   * - Run-ahead
+     - Prefetch to the L2 with a link ``pf_id``, whose producer's last chase
+       need in the model was a run-ahead need.
+   * - Hop
+     - Prefetch to the L2 with a link ``pf_id``, whose producer's last chase
+       need in the model was a hop need.
+   * - Value read
+     - Value read, whose line the replay places in the L2.
+
+Run-ahead and hop consumer prefetches carry the same ``{index, slot}``, so
+the chase kind is taken from the chase needs of the model (`Chase needs`_)
+for the link index in ``pf_id`` bits 10:2. A covered miss whose first
+request is a chase prefetch of a link index that the model never chased
+fails the test.
+
+The replay places a requested line in the caches at once, so lateness is
+computed beside it and changes no other figure. A request returns at the
+cycle it transfers for a prefetch to the L2 of a line the replay's L2 holds,
+after an L2 latency of 20 to 40 cycles for any other request of such a line,
+and after 200 cycles for a line the L2 lacks, and never before the L2 line
+itself is ready. The L2 latency is drawn from a generator of its own, so the
+draws of the demand loads stay as they were. A covered miss is *late* when
+the demand load issued before the return cycle, and *timely* otherwise.
+The test fails unless the sources and the two lateness counts each add up
+to the covered misses.
+
+The split below was measured with ``make test-timing-<trace>`` for every
+trace, on the RTL of ``b3ae6a4`` with the testbench of ``396a114``, seed 7.
+The first ``MEASURE timing`` line of every trace is the same as with the
+testbench of ``b3ae6a4``, so the split changes no earlier figure. Late is
+also given as a share of the covered misses.
+
+.. list-table:: Covered misses by source and lateness
+   :header-rows: 1
+   :widths: 16 14 10 9 11 7 11 22
+
+   * - Trace
+     - Covered
+     - Stride
+     - Direct
+     - Run-ahead
+     - Hop
+     - Value read
+     - Late
+   * - spmv
+     - 6,799 (88.6%)
+     - 2,295
+     - 12
+     - 4,010
+     - 0
+     - 482
+     - 1,271 (18.7%)
+   * - spmv8
+     - 7,413 (91.6%)
+     - 2,252
+     - 14
+     - 4,121
+     - 0
+     - 1,026
+     - 1,818 (24.5%)
+   * - colscan
+     - 6,309 (85.1%)
+     - 2,454
+     - 470
+     - 2,414
+     - 0
+     - 971
+     - 33 (0.5%)
+   * - spmv8_rows
+     - 7,306 (90.3%)
+     - 2,239
+     - 13
+     - 4,017
+     - 0
+     - 1,037
+     - 2,163 (29.6%)
+   * - list
+     - 5,530 (72.8%)
+     - 23
+     - 0
+     - 0
+     - 0
+     - 5,507
+     - 749 (13.5%)
+   * - tree
+     - 28 (8.7%)
+     - 0
+     - 0
+     - 0
+     - 0
+     - 28
+     - 0 (0.0%)
+   * - hash
+     - 4,098 (52.3%)
+     - 496
+     - 1,287
+     - 0
+     - 38
+     - 2,277
+     - 54 (1.3%)
+   * - isort
+     - 46 (5.6%)
+     - 45
+     - 1
+     - 0
+     - 0
+     - 0
+     - 2 (4.3%)
+   * - stride
+     - 6,015 (36.6%)
+     - 6,015
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0 (0.0%)
+   * - cyclic_lists
+     - 1,111 (67.8%)
+     - 0
+     - 0
+     - 0
+     - 0
+     - 1,111
+     - 683 (61.5%)
+   * - null_lists
+     - 4,337 (40.6%)
+     - 1
+     - 470
+     - 174
+     - 0
+     - 3,692
+     - 784 (18.1%)
+   * - rand_values
+     - 407 (5.5%)
+     - 0
+     - 17
+     - 390
+     - 0
+     - 0
+     - 373 (91.6%)
+   * - index_wrap
+     - 1,301 (41.7%)
+     - 1
+     - 11
+     - 1,289
+     - 0
+     - 0
+     - 231 (17.8%)
+   * - noncanonical
+     - 190 (3.1%)
+     - 0
+     - 0
+     - 0
+     - 0
+     - 190
+     - 63 (33.2%)
+   * - supervisor
+     - 3,759 (62.7%)
+     - 0
+     - 0
+     - 0
+     - 0
+     - 3,759
+     - 767 (20.4%)
+
 Replay floors
 ~~~~~~~~~~~~~
 
@@ -478,12 +659,21 @@ cacheable), so those drops are never taken as excuses.
 
 A need is met when one of these holds:
 
-* At the op's retire cycle its physical line is in the filter window (the
-  last 64 requests, as the scoreboard counts them), a read's line is among
-  the last four lines the L2 returned (the value buffer), or a request of
-  its kind for the line was accepted within the previous 4,096 cycles.
+* A request of its kind for the line was accepted within the 4,096 cycles
+  before the op's retire cycle.
+* At the op's retire cycle a read's line is among the last four lines the
+  L2 returned (the value buffer), or a consumer prefetch's line is in the
+  filter window (the last 64 requests, as the scoreboard counts them).
 * A request of its kind for the line is accepted within 512 cycles after
   the op for a read, or 768 cycles for a consumer prefetch.
+
+A read need is met by value reads only: its entry's own read, a read of the
+same line that it joins while outstanding, a line in the value buffer, or
+the read of an entry that ran ahead. A prefetch of its line does not meet
+it, before or after the op, because a prefetch gives the chain tracker no
+value and the consumer prefetches on that value are then never made. A
+consumer need, by contrast, is met by any earlier request of its line,
+since the filter drops its prefetch as a duplicate of that request.
 
 A consumer prefetch is of its kind when it is a prefetch to the L2 with the
 slot's ``pf_id``. The direct candidate of the same slot carries the same
@@ -495,12 +685,12 @@ it after the op.
 A need that is not met is then tested against the endings of its own chase
 that the ports show:
 
-* Filtered: for a read, another request of its line was accepted between
-  the op and the end of its window. For a consumer prefetch, another request
-  of its line was accepted no later than 16 cycles after the L2 returned the
-  line of its word and was one of the 64 requests before that answer, or its
-  word's read met the filter at the op's retire cycle (line in the filter
-  window and not in the value buffer), so that no word came.
+* Filtered, for a consumer prefetch only: another request of its line was
+  accepted no later than 16 cycles after the L2 returned the line of its
+  word and was one of the 64 requests before that answer, or its word's
+  read met an earlier value read in the filter at the op's retire cycle
+  (line in the filter window, not in the value buffer, and value-read
+  within the lookback), so that no word came.
 * Errored: the L2 answered the line of the need, or of its word, with an
   error.
 * Disabled: the model's accuracy monitor had the consumer's link disabled
@@ -551,12 +741,12 @@ explain without it (``known_issues.rst``). ``DROP_L2_ERR`` and
 its line and word, and to the later hop needs of a producer whose walk it
 hit, and the model knows which links are disabled.
 
-A filter drop or an error answer on one node ends a hop chase before the
-reads of the nodes after it. A hop read need whose line met the filter at
-its op (in the filter window and not in the value buffer, with no read of it
-in the lookback), or that was filtered or errored, marks its producer's
-chase as cut, and the hop needs of that producer from 512 cycles before the
-cut to the end of their window count as filtered. Needs still open at a context switch, a TLB
+An error answer on one node ends a hop chase before the reads of the nodes
+after it. A hop read need that was errored, or that fell in such a cut,
+marks its producer's chase as cut, and the hop needs of that producer from
+512 cycles before the cut to the end of their window count as filtered. A
+hop read that meets a prefetch of its line in the filter no longer cuts
+the chase, so the needs after it are checked as usual. Needs still open at a context switch, a TLB
 flush or a reset are set aside and reported, because the event ends the
 chases they belong to.
 
@@ -601,6 +791,154 @@ instead (covered misses). It cannot
 be stronger without fixing what the specification leaves free: a chase that
 runs ahead and one restarted behind its producer, and a read that is sent and
 one that is served from the value buffer, meet the same needs.
+
+Read needs against prefetches in the filter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the unmet hop and run-ahead read needs and the result of
+each test that makes read needs, on the RTL of ``b3ae6a4`` with seed 7.
+Before is the testbench of ``b3ae6a4``, under which a read need whose line
+was in the filter window at its op was met, and after is the testbench of
+this release. Both ran the command of ``make test-top-<name>`` or
+``make test-timing-<trace>``. The other tests were not run with the new
+rule. The tests that now fail are in ``known_issues.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Test
+     - Unmet hop reads, before / after
+     - Unmet run-ahead reads, before / after
+     - Result, before / after
+   * - ``list_walk``
+     - 0 / 0
+     - none / none
+     - pass / pass
+   * - ``list_payload``
+     - 0 / 1
+     - none / none
+     - pass / pass
+   * - ``chase_timeout``
+     - 35 / 35
+     - 459 / 467
+     - fail / fail
+   * - ``stride_change``
+     - none / none
+     - 0 / 2
+     - pass / pass
+   * - ``kernel_spmv``
+     - none / none
+     - 23 / 30
+     - pass / pass
+   * - ``kernel_spmv8``
+     - none / none
+     - 24 / 56
+     - pass / pass
+   * - ``kernel_colscan``
+     - none / none
+     - 14 / 14
+     - pass / pass
+   * - ``kernel_isort``
+     - none / none
+     - 0 / 62
+     - pass / pass
+   * - ``kernel_list``
+     - 0 / 0
+     - none / none
+     - pass / pass
+   * - ``kernel_hash``
+     - 0 / 0
+     - none / none
+     - pass / pass
+   * - ``kernel_tree``
+     - 0 / 69
+     - none / none
+     - pass / pass
+   * - ``trace_rand_values``
+     - none / none
+     - 24 / 4,535
+     - pass / fail
+   * - ``trace_null_lists``
+     - 0 / 0
+     - 14 / 14
+     - pass / pass
+   * - ``trace_cyclic_lists``
+     - 1,473 / 1,630
+     - none / none
+     - pass / pass
+   * - ``trace_noncanonical``
+     - 470 / 470
+     - none / none
+     - pass / pass
+   * - ``trace_index_wrap``
+     - none / none
+     - 8 / 32
+     - pass / pass
+   * - ``trace_supervisor``
+     - 0 / 0
+     - none / none
+     - pass / pass
+   * - ``timing_spmv``
+     - none / none
+     - 25 / 30
+     - pass / pass
+   * - ``timing_spmv8``
+     - none / none
+     - 8 / 24
+     - pass / pass
+   * - ``timing_colscan``
+     - none / none
+     - 14 / 14
+     - pass / pass
+   * - ``timing_spmv8_rows``
+     - none / none
+     - 11 / 27
+     - pass / pass
+   * - ``timing_list``
+     - 14 / 14
+     - none / none
+     - pass / pass
+   * - ``timing_tree``
+     - 2 / 300
+     - none / none
+     - pass / pass
+   * - ``timing_hash``
+     - 0 / 0
+     - none / none
+     - pass / pass
+   * - ``timing_isort``
+     - none / none
+     - 2 / 62
+     - pass / pass
+   * - ``timing_stride``
+     - none / none
+     - none / none
+     - pass / pass
+   * - ``timing_cyclic_lists``
+     - 16 / 1,746
+     - none / none
+     - pass / pass
+   * - ``timing_null_lists``
+     - 3 / 3
+     - 330 / 330
+     - pass / pass
+   * - ``timing_rand_values``
+     - none / none
+     - 16 / 5,503
+     - fail / fail
+   * - ``timing_index_wrap``
+     - none / none
+     - 0 / 24
+     - pass / pass
+   * - ``timing_noncanonical``
+     - 1 / 1,511
+     - none / none
+     - pass / fail
+   * - ``timing_supervisor``
+     - 15 / 15
+     - none / none
+     - pass / pass
 
 Unlimited model
 ---------------
@@ -1155,6 +1493,19 @@ Tests
        for 100 ops, 60 idle cycles per iteration, K limit 1. From the fourth
        op after the change every run-ahead read is at the new stride (95 of
        95) and none is at the old one.
+   * - ``runahead_stride_line``
+     - Four index walks of 150 steps at a stride of 8 bytes, each from its
+       own code and array, 6 idle cycles per step, feeding a consumer at
+       ``8 * v + base`` through 16 KiB of targets (within the micro-TLB).
+       Until a walk's link predicts, its stride prefetches run four lines
+       ahead, so its first run-ahead reads fall in lines already requested.
+       At least 400 run-ahead read needs are made, every one is met by a
+       value read of its line, and every run-ahead consumer need is met.
+       The scoreboard checks that no line is requested twice within the
+       filter window. A ``MEASURE`` line gives the needs, the consumer
+       prefetches issued on run-ahead words (prefetches to the L2 with a
+       link ``pf_id``), the stride prefetches, the value reads and
+       ``DROP_FILTER``.
    * - ``timing_*``
      - Every kernel and synthetic trace in the memory-timing replay, under
        the scoreboard and the chase needs, with its ``MEASURE timing`` line.
