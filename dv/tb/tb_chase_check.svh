@@ -326,13 +326,13 @@ endfunction
 // A need is met at once when a request of its kind went out within the lookback, because a
 // chase may run ahead of its producer. A consumer need is also met when its line is in the
 // filter window, where its prefetch would be dropped as a duplicate. A read need is also met
-// when its line is in the value buffer, but never by a prefetch of the line in the filter,
-// because a prefetch brings the chain tracker no value.
+// when its line is in the value buffer or was put in the filter window by a value read, but
+// never by a prefetch of the line, because a prefetch brings the chain tracker no value.
 function automatic bit need_met_before(int kind, longint line, int pf_id);
   longint seen = need_seen(kind, line, pf_id);
   if (seen >= 0 && seen >= cycle - NeedLookback) return 1'b1;
   if (need_consumer(kind)) return line_in_filter(line);
-  return line_in_buffer(line);
+  return line_in_buffer(line) || line_read_in_filter(line);
 endfunction
 
 function automatic void hop_cut_note(int producer, longint at);
@@ -358,10 +358,17 @@ function automatic bit line_in_buffer(longint line);
   return 1'b0;
 endfunction
 
+// the line is in the filter window and its last request, which put it there, was a value read
+function automatic bit line_read_in_filter(longint line);
+  longint key = line_key(LineRequested, line);
+  if (!line_in_filter(line) || !line_history.exists(key) || !need_last_read.exists(line))
+    return 1'b0;
+  return line_history[key][$] == need_last_read[line];
+endfunction
+
 // a value read of the line would meet an earlier value read of it in the filter
 function automatic bit read_filtered(longint line);
-  longint seen = need_seen(NeedRunaheadRead, line, 0);
-  return seen >= 0 && seen >= cycle - NeedLookback && line_in_filter(line) && !line_in_buffer(line);
+  return line_read_in_filter(line) && !line_in_buffer(line);
 endfunction
 
 // An op whose entry was never allocated, or whose read was lost, loses its read and every
@@ -544,6 +551,12 @@ function automatic void need_collect();
               0
           )
       );
+    if (kind == NeedHopRead && line >= 0 && need_seen(
+            kind, line, pf_id
+        ) < cycle - NeedLookback && read_filtered(
+            line
+        ))
+      hop_cut_note(pf_id, cycle);
     if (line < 0 || need_met_before(kind, line, pf_id)) begin
       need_before[kind]++;
       continue;
