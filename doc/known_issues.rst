@@ -158,13 +158,6 @@ Design
        run-ahead consumer needs are unmet, 8 reads per walk
        (``test-top-runahead_stride_line``). The test is kept out of the
        verdict (``TOP_KNOWN_FAIL``).
-   * - ``timing_noncanonical`` chase needs
-     - With the same rule, hop reads that meet a prefetch of their line in
-       the filter are unmet: 1,511 of 3,538 hop read needs, against 1
-       before, calling for 1,511 counted endings where 1,434 are counted
-       (``make test-timing-noncanonical``). Which requests put those lines
-       in the filter has not been traced. The test is kept out of the
-       verdict (``TIMING_KNOWN_FAIL``).
    * - ``timing_rand_values`` chase needs
      - In the memory-timing replay of ``rand_values`` the same rule leaves
        5,503 of 9,330 run-ahead read needs unmet, against 16 before, and

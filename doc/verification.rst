@@ -200,7 +200,7 @@ The test fails unless the sources and the two lateness counts each add up
 to the covered misses.
 
 The split below was measured with ``make test-timing-<trace>`` for every
-trace, on the RTL of ``b3ae6a4`` with the testbench of ``396a114``, seed 7.
+trace, on the RTL of ``b3ae6a4`` with the testbench of ``cf5ff7d``, seed 7.
 The first ``MEASURE timing`` line of every trace is the same as with the
 testbench of ``b3ae6a4``, so the split changes no earlier figure. Late is
 also given as a share of the covered misses.
@@ -662,18 +662,21 @@ A need is met when one of these holds:
 * A request of its kind for the line was accepted within the 4,096 cycles
   before the op's retire cycle.
 * At the op's retire cycle a read's line is among the last four lines the
-  L2 returned (the value buffer), or a consumer prefetch's line is in the
-  filter window (the last 64 requests, as the scoreboard counts them).
+  L2 returned (the value buffer) or was put in the filter window (the last
+  64 requests, as the scoreboard counts them) by a value read, or a
+  consumer prefetch's line is in the filter window.
 * A request of its kind for the line is accepted within 512 cycles after
   the op for a read, or 768 cycles for a consumer prefetch.
 
 A read need is met by value reads only: its entry's own read, a read of the
-same line that it joins while outstanding, a line in the value buffer, or
-the read of an entry that ran ahead. A prefetch of its line does not meet
-it, before or after the op, because a prefetch gives the chain tracker no
-value and the consumer prefetches on that value are then never made. A
-consumer need, by contrast, is met by any earlier request of its line,
-since the filter drops its prefetch as a duplicate of that request.
+same line that it joins while outstanding, a line in the value buffer, the
+read of an entry that ran ahead, or an earlier value read of the line still
+in the filter window, which ends a chase on a cyclic list. A prefetch of its
+line does not meet it, before or after the op, because a prefetch gives the
+chain tracker no value and the consumer prefetches on that value are then
+never made. A consumer need, by contrast, is met by any earlier request of
+its line, since the filter drops its prefetch as a duplicate of that
+request.
 
 A consumer prefetch is of its kind when it is a prefetch to the L2 with the
 slot's ``pf_id``. The direct candidate of the same slot carries the same
@@ -689,8 +692,8 @@ that the ports show:
   accepted no later than 16 cycles after the L2 returned the line of its
   word and was one of the 64 requests before that answer, or its word's
   read met an earlier value read in the filter at the op's retire cycle
-  (line in the filter window, not in the value buffer, and value-read
-  within the lookback), so that no word came.
+  (line put in the filter window by a value read and not in the value
+  buffer), so that no word came.
 * Errored: the L2 answered the line of the need, or of its word, with an
   error.
 * Disabled: the model's accuracy monitor had the consumer's link disabled
@@ -741,12 +744,14 @@ explain without it (``known_issues.rst``). ``DROP_L2_ERR`` and
 its line and word, and to the later hop needs of a producer whose walk it
 hit, and the model knows which links are disabled.
 
-An error answer on one node ends a hop chase before the reads of the nodes
-after it. A hop read need that was errored, or that fell in such a cut,
-marks its producer's chase as cut, and the hop needs of that producer from
-512 cycles before the cut to the end of their window count as filtered. A
-hop read that meets a prefetch of its line in the filter no longer cuts
-the chase, so the needs after it are checked as usual. Needs still open at a context switch, a TLB
+A filter drop on an earlier value read of the node's line, or an error
+answer, ends a hop chase before the reads of the nodes after it. A hop read
+need whose line a value read put in the filter window (not in the value
+buffer, with no read of it in the lookback), or that was errored or fell in
+such a cut, marks its producer's chase as cut, and the hop needs of that
+producer from 512 cycles before the cut to the end of their window count
+as filtered. A hop read that meets a prefetch of its line in the filter
+does not cut the chase, so the needs after it are checked as usual. Needs still open at a context switch, a TLB
 flush or a reset are set aside and reported, because the event ends the
 chases they belong to.
 
@@ -799,9 +804,11 @@ The table gives the unmet hop and run-ahead read needs and the result of
 each test that makes read needs, on the RTL of ``b3ae6a4`` with seed 7.
 Before is the testbench of ``b3ae6a4``, under which a read need whose line
 was in the filter window at its op was met, and after is the testbench of
-this release. Both ran the command of ``make test-top-<name>`` or
-``make test-timing-<trace>``. The other tests were not run with the new
-rule. The tests that now fail are in ``known_issues.rst``.
+``cf5ff7d``. Both ran the command of ``make test-top-<name>`` or
+``make test-timing-<trace>``. A test that makes no need of a kind shows
+none. The other tests were not run with the new rule. ``trace_rand_values``
+now fails, and ``runahead_stride_line``, which is new, fails with 32 of its
+580 run-ahead read needs unmet (``known_issues.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -864,7 +871,7 @@ rule. The tests that now fail are in ``known_issues.rst``.
      - 14 / 14
      - pass / pass
    * - ``trace_cyclic_lists``
-     - 1,473 / 1,630
+     - 1,473 / 1,473
      - none / none
      - pass / pass
    * - ``trace_noncanonical``
@@ -900,7 +907,7 @@ rule. The tests that now fail are in ``known_issues.rst``.
      - none / none
      - pass / pass
    * - ``timing_tree``
-     - 2 / 300
+     - 2 / 139
      - none / none
      - pass / pass
    * - ``timing_hash``
@@ -916,7 +923,7 @@ rule. The tests that now fail are in ``known_issues.rst``.
      - none / none
      - pass / pass
    * - ``timing_cyclic_lists``
-     - 16 / 1,746
+     - 16 / 16
      - none / none
      - pass / pass
    * - ``timing_null_lists``
@@ -932,9 +939,9 @@ rule. The tests that now fail are in ``known_issues.rst``.
      - 0 / 24
      - pass / pass
    * - ``timing_noncanonical``
-     - 1 / 1,511
+     - 1 / 1
      - none / none
-     - pass / fail
+     - pass / pass
    * - ``timing_supervisor``
      - 15 / 15
      - none / none

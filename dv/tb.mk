@@ -31,7 +31,7 @@ TOP_TESTS += $(TOP_DROP)
 
 # failing tests listed in doc/known_issues.rst, run and reported but kept out of the verdict
 TOP_KNOWN_FAIL := kernel_spmv8_rows chase_timeout trace_rand_values runahead_stride_line
-TIMING_KNOWN_FAIL := timing_rand_values timing_noncanonical
+TIMING_KNOWN_FAIL := timing_rand_values
 
 TB_VFLAGS := --binary --timing --assert -j $(NPROC) --x-initial unique --x-assign unique \
 	--timescale 1ns/1ps --output-split 8000 --output-split-cfuncs 1000 -Wno-fatal -Wno-lint -Wno-style --top-module tb_top -Mdir $(TB_DIR) -o Vtb_top \
