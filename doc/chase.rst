@@ -115,6 +115,10 @@ per entry.
      - 1
      - Set in a FREE entry whose read was abandoned by a timeout or an end
        and is not yet answered. See `Timeouts`_.
+   * - resend
+     - 1
+     - Set in a follower sent back to ISSUE (see `Read issue`_), until the
+       entry leaves the read states.
 
 Entry states
 ------------
@@ -138,7 +142,8 @@ Entry states
        line.
    * - FOLLOW
      - Waits for its leader's answer. Timed.
-     - LOCAL once the leader has left WAIT.
+     - LOCAL once the leader has taken its word, ISSUE once the leader has
+       left WAIT without it.
    * - LOCAL
      - Needs a local read. Timed.
      - WAIT when the local read is loaded into ``m_lread``.
@@ -209,10 +214,19 @@ registered and shows on ``m_vread`` in cycle 2 with the entry index as owner
 and the entry generation as ``owner_gen``. Both outcomes count a hop read
 (``HOPS``) for a hop entry.
 
-A follower sends its local read once the leader has left WAIT, so the line
-is normally in the value buffer of ``mpf_req`` by then. ``m_lread`` is a
-valid/ready register loaded with one LOCAL entry at a time. A value read whose
-``va_ok`` is 0 is still sent, and ``mpf_xlat`` answers it with a notice.
+A follower sends its local read once the leader has taken its word, so the
+line is normally in the value buffer of ``mpf_req`` by then. When the leader
+leaves WAIT without its word (a notice, a timeout or an end), the follower
+goes back to ISSUE and sends its own value read, or follows another read of
+the line. A local read would find neither the line nor a live read and get
+notice ``OTHER``, which ends the chain with no count. The follower instead
+ends with its own word or its own counted drop. A resent read is not counted
+in ``HOPS``, the hop count or the walk history, because the hop was counted
+when the entry first sent it.
+
+``m_lread`` is a valid/ready register loaded with one LOCAL entry at a time.
+A value read whose ``va_ok`` is 0 is still sent, and ``mpf_xlat`` answers it
+with a notice.
 
 Answers
 -------
@@ -257,14 +271,14 @@ Hop chase
 ---------
 
 The hop count of an entry is the number of hops it runs ahead of the retiring
-producer. It increments when a read of the entry is sent (the SENDING cycle)
-and decrements for every probe whose index and generation equal the entry's
-producer index and generation and that passes the walk check. Each later op
-of the producer sends such a probe, so it releases one hop wherever the entry
-is, walking or parked. The allocating op's own probe leaves ``mpf_link`` one
-cycle before its allocation and is not counted. A probe in the cycle of the
-allocation comes from the next op and is the first op ahead of the new chase
-(see `Walk check`_).
+producer. It increments when a read of the entry is sent (the SENDING cycle,
+not again for a resent read) and decrements for every probe whose index and
+generation equal the entry's producer index and generation and that passes
+the walk check. Each later op of the producer sends such a probe, so it
+releases one hop wherever the entry is, walking or parked. The allocating
+op's own probe leaves ``mpf_link`` one cycle before its allocation and is not
+counted. A probe in the cycle of the allocation comes from the next op and is
+the first op ahead of the new chase (see `Walk check`_).
 
 A hop entry updated in stage 3 goes to ISSUE with the next VA when its hop
 count is below the hop limit, and to PARK with the next VA otherwise. The

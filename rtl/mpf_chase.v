@@ -231,6 +231,10 @@ module mpf_chase (
   wire send_follow = send_valid_reg & (|leader_match);
   wire send_read = send_valid_reg & ~(|leader_match);
 
+  // a resent read was counted as a hop when first sent
+  reg [ENTRIES-1:0] resend_reg;
+  wire send_first = send_valid_reg & ~resend_reg[send_entry_reg];
+
   always @(posedge clk) begin
     if (!rst_n | ctx_switch) begin
       send_valid_reg <= 1'b0;
@@ -461,7 +465,7 @@ module mpf_chase (
       .alloc_hop     (alloc_hop),
       .alloc_index   (s_alloc_index),
       .alloc_gen     (s_alloc_gen),
-      .send_valid    (send_valid_reg),
+      .send_valid    (send_first),
       .send_entry    (send_entry_reg),
       .send_va       (send_va[47:0]),
       .done_entry    (done_entry),
@@ -554,6 +558,33 @@ module mpf_chase (
     end
   end
 
+  // A follower whose leader left WAIT without its word sends its own read, because a local read
+  // would find no line and end the chain uncounted. The resent read skips the walk and HOPS.
+  reg [ENTRIES-1:0] follow_local;
+  reg [ENTRIES-1:0] follow_resend;
+  reg [ENTRIES-1:0] is_read_next;
+
+  always @(*) begin : p_follow
+    integer i;
+
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      is_read_next[i] = (state_next[i] == ST_ISSUE) | (state_next[i] == ST_SENDING) |
+          (state_next[i] == ST_FOLLOW) | (state_next[i] == ST_LOCAL) | (state_next[i] == ST_WAIT);
+      follow_local[i] = (state_reg[i] == ST_FOLLOW) & ~expire[i] & ~is_wait[leader_reg[i]] &
+          (state_reg[leader_reg[i]] == ST_READY);
+      follow_resend[i] = (state_reg[i] == ST_FOLLOW) & ~expire[i] & ~is_wait[leader_reg[i]] &
+          (state_reg[leader_reg[i]] != ST_READY);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n | ctx_switch) begin
+      resend_reg <= {ENTRIES{1'b0}};
+    end else begin
+      resend_reg <= (resend_reg | follow_resend) & is_read_next;
+    end
+  end
+
   // entry state
   always @(*) begin : p_state_2
     integer i;
@@ -571,8 +602,11 @@ module mpf_chase (
           (rnote_take & (s_rnote_owner == i[IDX_W-1:0]))) begin
         state_next[i] = ST_FREE;
       end
-      if ((state_reg[i] == ST_FOLLOW) & ~expire[i] & ~is_wait[leader_reg[i]]) begin
+      if (follow_local[i]) begin
         state_next[i] = ST_LOCAL;
+      end
+      if (follow_resend[i]) begin
+        state_next[i] = ST_ISSUE;
       end
       if (issue_found & (issue_pick == i[IDX_W-1:0])) begin
         state_next[i] = ST_SENDING;
@@ -687,7 +721,7 @@ module mpf_chase (
   end
 
   // late check, events and counts
-  wire hop_read = send_valid_reg & hop_reg[send_entry_reg];
+  wire hop_read = send_first & hop_reg[send_entry_reg];
 
   mpf_chase_report u_report (
       .clk           (clk),
