@@ -622,6 +622,14 @@ binary (``$BUILD/chase/obj/Vtb_chase``) runs a single case when given
        reference in ``chase_ref.svh``, which compares hashes as the RTL does.
    * - Null-terminated list
      - Five nodes: the read at VA 0 gets ``NULL`` and the chain ends.
+   * - Follower resend
+     - A hop entry follows a run-ahead read on the null page and sends its
+       own read when the leader is noticed: two ``NULL`` notices, no
+       ``OTHER``, one ``HOPS``. With the L2 never ready and the request unit
+       full, a follower joins a read held ahead of ``mpf_req`` 100 cycles
+       after it was sent, sends its own read when the leader times out, and
+       times out itself: four ``DROP_TIMEOUT`` for four entries, no notice,
+       every drain released once the L2 answers.
    * - Run-ahead
      - Two entries on one line (one value read, one local read), LW with
        sign at byte offset 4, all four alphas, a sum that does not fit 64

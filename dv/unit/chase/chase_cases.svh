@@ -1598,6 +1598,57 @@ task automatic case_random_walks();
   check(bad == 0, "random walks: reads and CHASE_OFFWALK follow the walk reference");
 endtask
 
+// a follower whose leader leaves WAIT without its word sends its own read
+task automatic case_follow_resend();
+  slots_t slots = one_slot(48'h40);
+  slots_t hop_slots = list_slots(48'h10_0000);
+  logic [63:0] a = 64'h0000_6000_0000;
+  logic [63:0] b = 64'h0000_6000_1000;
+  logic [63:0] c = 64'h0000_6000_2000;
+
+  // leader noticed: the hop follower reads for itself and is not counted as a second hop
+  start(8);
+  allocate(0, `MPF_ALLOC_RUNAHEAD, 9'h030, ctx_gen, 64'h8, 3'd3, slots);
+  idle(1);
+  allocate(1, `MPF_ALLOC_HOP, 9'h031, ctx_gen, 64'h10, 3'd3, hop_slots);
+  idle(1);
+  idle(40);
+  check(read_log.size() == 2, $sformatf(
+        "follow resend: both entries send a value read (got %0d)", read_log.size()));
+  check(count_notes(`MPF_NOTE_NULL) == 2 && count_notes(`MPF_NOTE_OTHER) == 0,
+        "follow resend: a NULL notice for each entry, no local read");
+  check(cnt[`MPF_CNT_HOPS] == 1, "follow resend: one hop read");
+  check(live_hops(9'h031, 0) == 0, "follow resend: hop chain ended");
+
+  // leader timed out with its read held ahead of the request unit
+  start(8);
+  l2_ready_mode = 2;
+  allocate(0, `MPF_ALLOC_RUNAHEAD, 9'h040, ctx_gen, a, 3'd3, slots);
+  idle(1);
+  allocate(0, `MPF_ALLOC_RUNAHEAD, 9'h041, ctx_gen, b, 3'd3, slots);
+  idle(1);
+  idle(4);
+  check(!xreq_ready, "follow resend: request unit full");
+  allocate(0, `MPF_ALLOC_RUNAHEAD, 9'h042, ctx_gen, c, 3'd3, slots);
+  idle(1);
+
+  // joined late, so the leader times out first
+  idle(100);
+  allocate(0, `MPF_ALLOC_RUNAHEAD, 9'h043, ctx_gen, c + 8, 3'd3, slots);
+  idle(1);
+  idle(200);
+  check(cnt[`MPF_CNT_DROP_TIMEOUT] == 3 && count_notes(`MPF_NOTE_OTHER) == 0,
+        "follow resend: three reads time out, the follower gets no notice");
+  check(read_log.size() == 4, $sformatf(
+        "follow resend: the follower sends its own read (got %0d)", read_log.size()));
+  idle(300);
+  check(cnt[`MPF_CNT_DROP_TIMEOUT] == 4, "follow resend: the follower times out once");
+  l2_ready_mode = 0;
+  idle(200);
+  check(words_seen == 4 && cand_log.size() == 0, "follow resend: late words discarded");
+  check(u_chase.drain_reg == '0, "follow resend: every drained entry released");
+endtask
+
 // +CASE=<name> runs one case
 function automatic bit selected(input string name);
   string only;
@@ -1725,6 +1776,10 @@ task automatic run_cases();
   if (selected("stride_change")) begin
     $display("case stride_change");
     case_stride_change();
+  end
+  if (selected("follow_resend")) begin
+    $display("case follow_resend");
+    case_follow_resend();
   end
   if (selected("random_walks")) begin
     $display("case random_walks");
