@@ -144,9 +144,8 @@ module mpf_chase_walk (
   reg [`MPF_HOP_W-1:0] hops_sent;
   reg [`MPF_HOP_W-1:0] hops_next[0:ENTRIES-1];
   reg [RING_W-1:0] expect_slot;
-  reg [HASH_W-1:0] slot_hash[0:RING-1];
-  reg [HASH_W-1:0] expect_hash;
-  reg [HASH_W-1:0] later_hash;
+  reg [RING-1:0] slot_match;
+  reg send_match;
   reg expect_match;
   reg later_match;
 
@@ -179,24 +178,17 @@ module mpf_chase_walk (
       hop_sent[i] = sending[i] & ~catch_up[i] & (hops_reg[i] != {`MPF_HOP_W{1'b1}});
       hops_sent = hops_reg[i] + {{(`MPF_HOP_W - 1) {1'b0}}, hop_sent[i]};
       behind_left[i] = behind_reg[i] - {{(BEHIND_W - 1) {1'b0}}, catch_up[i]};
+
+      // probe against every history slot, the read sent this cycle in its own slot
+      send_match = probe_pick == send_hash;
       for (k = 0; k < RING; k = k + 1) begin
-        slot_hash[k] = (hop_sent[i] & (reads_reg[i][RING_W-1:0] == k[RING_W-1:0])) ? send_hash :
-            ring_reg[(i*RING+k)*HASH_W+:HASH_W];
+        slot_match[k] = (hop_sent[i] & (reads_reg[i][RING_W-1:0] == k[RING_W-1:0])) ? send_match :
+            (probe_pick == ring_reg[(i*RING+k)*HASH_W+:HASH_W]);
       end
       expect_slot = reads_reg[i][RING_W-1:0] + {{(RING_W - 1) {1'b0}}, sending[i]} -
           hops_sent[RING_W-1:0];
-      expect_hash = {HASH_W{1'b0}};
-      later_hash = {HASH_W{1'b0}};
-      for (k = 0; k < RING; k = k + 1) begin
-        if (expect_slot == k[RING_W-1:0]) begin
-          expect_hash = slot_hash[k];
-        end
-        if (expect_slot + 1'b1 == k[RING_W-1:0]) begin
-          later_hash = slot_hash[k];
-        end
-      end
-      expect_match = probe_pick == expect_hash;
-      later_match = (hops_sent > {{(`MPF_HOP_W - 2) {1'b0}}, 2'd1}) & (probe_pick == later_hash);
+      expect_match = slot_match[expect_slot];
+      later_match = (hops_sent > {{(`MPF_HOP_W - 2) {1'b0}}, 2'd1}) & slot_match[expect_slot+1'b1];
 
       // Ahead of the producer, the op must load the read made for its instance, or the next one
       // when the op before it was dropped. Behind it, the op's hash waits for the read of its
