@@ -7,7 +7,9 @@ reported faults they could show. A second review of the plan added the cases
 marked R2, a review of the rewritten chain tracker and stride table the
 cases marked R3, and a review of the link ops that drain across a context
 switch the cases marked R4. A review of the limit of four observations per
-producer instance added the cases marked R5. Each row gives the failing case,
+producer instance added the cases marked R5, and a review of the
+observation purge at a tag miss, the chain tracker's followers and the
+producer's stride stream under run-ahead the cases marked R6. Each row gives the failing case,
 its severity, the fix now in the specification, and the test or run that
 covers it. Tests are named by make
 target and test name (``make test-top-<name>`` runs one top-level test).
@@ -251,13 +253,14 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - A stale observation gives way to new ones while its producer op is
        still queued, and no counter records the loss.
      - low
-     - Each OB entry counts the queued ops that will see it. A stale entry
-       that gives way, or that the next switch frees, while its count is not
-       zero counts as ``DROP_OB_EXPIRE`` (``link.rst``, Observation buffer).
-       The model counts it the same way.
-     - ``test-unit-ob`` (cases ``switch_give_way``, ``switch_free``),
-       ``test-top-ob_switch_loss``; ``a_ob_queued_counted``,
-       ``a_ob_queued_bound`` of ``mpf_link_ob_checker``
+     - Each OB entry is marked awaited while an op that will see it is
+       queued. A stale entry that gives way, or that the next switch frees,
+       while awaited counts as ``DROP_OB_EXPIRE`` (``link.rst``, Observation
+       buffer). The model counts it the same way.
+     - ``test-unit-ob`` (cases ``switch_give_way``, ``switch_free``,
+       ``switch_op_frees``), ``test-top-ob_switch_loss``;
+       ``a_ob_awaited_flagged``, ``a_ob_awaited_freed`` of
+       ``mpf_link_ob_checker``
    * - R4-3
      - A self-observation of an op that misses its tag is neither applied
        nor counted.
@@ -360,3 +363,58 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - low
      - Open (``known_issues.rst``, Observation buffer timing in the model).
      - none yet
+   * - R6-1
+     - An op whose tag does not match, because it allocates the entry or
+       the hysteresis bit protects another producer's entry, left its
+       producer's observations in the OB, where no later op could apply
+       them. On ``spmv8_rows`` they filled the OB at start-up and 8
+       observations of other producers expired, which missed the zero
+       training drop target.
+     - medium
+     - Every op frees the OB entries it sees, whether its tag matches or
+       not, and counts those it does not apply as ``DROP_OB_PURGE``
+       (``link.rst``, Op rules). The model follows the same rule.
+     - ``test-unit-link`` (cases ``miss_purge``, ``self_miss``),
+       ``test-unit-ob`` (cases ``freed_then_full``, ``switch_op_frees``),
+       ``test-top-kernel_spmv8_rows`` (0 training drops),
+       ``test-top-self_obs_tag_miss``; ``a_ob_free_0``, ``a_ob_free_1`` of
+       ``mpf_link_checker``
+   * - R6-2
+     - Under a long L2 and TLB stall, run-ahead entries share an index line
+       and wait on one leader's value read. The leader's read is dropped at
+       a full queue or times out in ``mpf_xlat``, and each follower's local
+       read finds neither the line nor a live read and gets an uncounted
+       ``OTHER`` notice. ``chase_timeout`` lost 256 entries this way (902
+       unmet needs called for 481 counted endings, 311 were counted).
+     - medium
+     - A follower goes to LOCAL only after its leader took its word.
+       Otherwise it sends its own value read, which is not counted again as
+       a hop or entered in the walk history (``chase.rst``, Read issue).
+     - ``test-top-chase_timeout``, ``test-unit-chase`` (case
+       ``follow_resend``)
+   * - R6-3
+     - A stride-confident producer under run-ahead, or another load on its
+       lines, has its lines prefetched by the stride unit up to ``D`` lines
+       ahead. The run-ahead value read of such a line K instances later
+       hits the recent-line filter, is dropped with ``DUP`` and returns no
+       value, so its consumer prefetch is never made. On ``rand_values``
+       2,358 value reads were dropped on lines requested by a stride
+       prefetch about 49 cycles earlier, and 5,503 of 9,330 run-ahead read
+       needs are unmet in the memory-timing replay. A directed case
+       (``runahead_stride_line``) loses the reads of the line that the
+       stride stream reached before the link predicted.
+     - high
+     - Open. The filter rule stands for every request, so the value read
+       cannot pass it. Three rules were measured in scratch builds
+       (``known_issues.rst``, Run-ahead reads dropped at the filter) and
+       none is adopted: keeping the stride table's run-ahead flag against
+       off notices, which stops a producer's stride stream for good once it
+       was run ahead; dropping stride prefetches within eight lines of the
+       last four value-read lines, which slowed ``spmv8`` by 26% in the
+       replay for a reason not found; and counting a short-stride run-ahead
+       distance in lines, not measured. The cases to work through are a
+       line met by both requesters in one cycle, a context switch, a change
+       of K or D mid-stream, a line leaving the filter, a full value buffer
+       and an unrelated stride stream beside a hop chase.
+     - ``test-top-runahead_stride_line``, ``test-top-trace_rand_values``,
+       ``make test-timing-rand_values`` (known failures)

@@ -102,20 +102,6 @@ Design
 
    * - Item
      - Reason
-   * - ``kernel_spmv8_rows`` still expires observations
-     - Every ``col_idx`` and ``val`` load of a row is a consumer of
-       ``row_ptr[i]``. The buffer keeps four observations of each instance
-       and supersedes the rest (29,056 ``OB_SUPERSEDED``), so the eight
-       ``x[col]`` observations keep their entries. The RTL still expires 8
-       observations (``DROP_OB_EXPIRE``) over 53,830 loads, so the zero
-       training drop target is missed on this kernel by 8, while coverage is
-       98.7%, 16,712 of 16,936 (``test-top-kernel_spmv8_rows``). A probe
-       build that printed every expiry showed all 8 in the kernel's first 90
-       cycles. The first op of each producer allocates its entry and, by
-       rule, applies and purges nothing, so the observations made before it
-       wait for the producer's next op beside the new ones and fill the
-       buffer once. The model counts the same 8 expiries and the same
-       29,056 supersessions, and the test fails on the training drops alone.
    * - Tree walks are barely covered
      - In the memory-timing replay 7.2% of the tree kernel's demand L1
        misses are covered (``make test-timing-tree``). A hop chase follows
@@ -149,7 +135,24 @@ Design
        ``test-top-trace_rand_values`` fails: 4,535 of 9,330 run-ahead read
        needs are unmet, against 24 before, and they call for 3,890 counted
        endings where 3,019 are counted. It is kept out of the verdict
-       (``TOP_KNOWN_FAIL``).
+       (``TOP_KNOWN_FAIL``). A probe build (scratch copy, not kept) found
+       every one of the 2,358 value reads dropped as ``DUP`` on a line that
+       a stride prefetch had requested about 49 cycles earlier, none on a
+       line of another value read or link prefetch. The stride table's
+       run-ahead flag was set 118 times and cleared 117 times by off
+       notices, and no notice missed its entry. Each 16-byte element is
+       loaded at ``+0`` and ``+8``, so two load PCs walk the same lines.
+       Three rules were measured in scratch builds with
+       ``make test-timing-<trace>``, and none is adopted (design review
+       R6-3). Keeping the flag against off notices gives ``rand_values``
+       11.5% covered, 83.2% useful and 1,980 value reads, and leaves
+       ``spmv``, ``spmv8`` and ``colscan`` at their figures, but stops a
+       producer's stride stream for good once it was run ahead. Dropping
+       stride prefetches within eight lines of the last four value-read
+       lines gives ``rand_values`` 11.3% and ``colscan`` 86.3%, and slows
+       ``spmv8`` from 125,927 to 159,273 cycles (91.6% to 88.8% covered)
+       for a reason not found. ``LIMITS.D`` of 16 gives ``rand_values``
+       24.1% covered with only 268 value reads.
    * - ``runahead_stride_line`` fails
      - In each of the four walks the stride prefetches of the first lines
        run four lines ahead before the link predicts, and the run-ahead
@@ -178,6 +181,21 @@ Design
        previous column retired, so the share overstates timely coverage.
        With ``LIMITS.D`` set to 8 the row loop is covered (1,138 of 1,537)
        and useful prefetches rise from 67.2% to 87.3%.
+       A second probe split the misses by loop. The row loop's 1,537
+       misses are all late by about 6 cycles, the column loop covers 6,010
+       of 12,288, and the record loop's 2,560 are late by about 200 cycles.
+       The accuracy monitor counts a prefetch as useful only when a demand
+       hit on its line is fed back, and a record-loop prefetch at ``D`` of
+       4 lines is issued about when its own loads retire, so it is seen as
+       useless: the record loop's epochs fall from 159 to 17 useful of
+       512, and the monitor halves ``D`` to 1 and K to 2, as ``acc.rst``
+       specifies. Lateness is read as inaccuracy because no port reports a
+       late prefetch. Scratch builds with a larger ``D`` all covered less:
+       ``LIMITS.D`` of 16, 32.3% (87.0% useful), ``D`` doubled up to 32,
+       22.2%, and ``D`` four times up to 64, 26.9%, because the column
+       loop's 1 KiB stride then runs past its rows. A distance that
+       adapts to lateness needs a late-prefetch feedback input, which the
+       ports do not have. Not changed.
    * - Stride table area
      - The table is held in flops with two read and two write ports, so that
        every record trains without a drop. ``mpf_stride`` has 261,142 cells
@@ -241,6 +259,19 @@ Design
        least two hops ahead. Two dropped ops in a row, or one dropped op with
        the chase a single hop ahead, end an on-walk chase with
        ``CHASE_OFFWALK``, and the next op restarts it.
+   * - Followers served from the value buffer not tested under overflow
+     - A follower whose leader took its word reads the line from the value
+       buffer (4 lines). If more than four lines are answered while a queue
+       of such followers drains one per cycle, the line could be replaced
+       first and the follower would get an uncounted ``OTHER`` notice. No
+       test reaches that case, and ``test-top-chase_timeout`` shows no such
+       notice. Found by reading the RTL.
+   * - Walk check rewrite not proved equivalent
+     - ``mpf_chase_walk`` now compares the probe with every history slot and
+       picks one match bit, in place of selecting two hashes first (25,070 to
+       21,118 generic cells). An equivalence run with Yosys did not finish
+       in 20 minutes, so the change rests on the unit and top-level chase
+       tests, whose figures are unchanged.
    * - Delivery bound of joined value reads not proved
      - Words and notices of the read table are picked round robin, so every
        waiter, owner or joined, gets its word or notice within 34 cycles of
@@ -279,6 +310,10 @@ Verification
        ``DROP_QUEUE_STRIDE`` is checked within the eight stride candidates
        that the model allows in ``drop_queue_stride``, and
        ``CHASE_LIFETIME`` against a hand count of 1.
+   * - Purges not compared in the kernel tests
+     - The kernel tests print the RTL's ``DROP_OB_PURGE`` but do not compare
+       it with the model. Only ``ob_supersede`` and ``self_obs_tag_miss``
+       compare it, so a purge count that drifts on a kernel would pass.
    * - Per-PC stride check of the kernels
      - Each strided PC's expected stride candidates are matched to requests
        with its own ``pf_id``. One that did not issue counts as a duplicate
@@ -290,19 +325,6 @@ Verification
        filter. A run-ahead producer passes on link prefetches with its own
        link index. Value reads carry no ``pf_id``, so they are not tied to a
        PC. The exact count is checked only in ``stride_table``.
-   * - Run-ahead needs in ``chase_timeout``
-     - With run-ahead needs at any K, ``test-top-chase_timeout`` fails: with
-       the L2 and TLB ready held low for over 700 cycles, 473 run-ahead ops
-       are left with nothing met within 512 cycles (768 for a consumer
-       prefetch), while 464 entries were allocated, 22 value reads and 74
-       prefetches to the L2 issued, and only 290 endings were counted
-       (``DROP_CHASE_FULL`` 140, ``DROP_QUEUE_VREAD`` 89,
-       ``DROP_QUEUE_CHASE`` 26, ``DROP_MISSQ`` 27, ``DROP_TIMEOUT`` 8).
-       ``interface.rst`` frees an entry whose read has no answer within
-       ``CHASE_TIMEOUT`` and counts it, so either entries outlive that bound
-       without a count or the need windows do not hold while the channel is
-       stalled. It has not been analysed which. The test is kept out of the
-       verdict (``TOP_KNOWN_FAIL``).
    * - Accuracy monitor in the model
      - The model follows the accuracy monitor from the transfers, feedback
        and register writes at the ports, with the cycles of
