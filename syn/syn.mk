@@ -25,12 +25,15 @@ synth-unit:
 	$(call syn_run,$(UNIT_TOP))
 
 # layout
-# make pnr lays out every unit in turn, make pnr-unit one unit, each at its
-# size below (PNR_SIZE overrides) and in its own flow variant folder
+# make pnr lays out every run in turn, make pnr-unit one run, each at its
+# size below (PNR_SIZE overrides) and in its own flow variant folder. No run is
+# above about 50,000 cells, so mpf_link and mpf_chase are laid out as their
+# largest submodules
 PNR_WORK = $(SYN_BUILD)/pnr
 PNR_CORES ?= 4
 PNR_FLOW = $(SYN_FLOW) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
-PNR_UNITS = regs link chase req dep stride xlat acc
+PNR_UNITS = acc xlat req stride dep regs link_bank link_ob link_queue link_count chase_walk \
+	chase_alloc chase_engine chase_pick chase_report
 
 # clock insertion delay (ps) at the flops of other units that launch and
 # capture a unit's ports (syn/constraints.sdc, unit runs). The mpf_acc layout
@@ -39,7 +42,7 @@ PNR_UNITS = regs link chase req dep stride xlat acc
 # credits a port with more latency than its launching flop has
 PNR_IO_LATENCY ?= 150
 
-# full size below about 40,000 cells, the MPF_LAYOUT sizes of rtl/mpf_defs.vh above
+# full size below about 50,000 cells, the MPF_LAYOUT sizes of rtl/mpf_defs.vh above
 PNR_SIZE_dep = reduced
 PNR_SIZE_stride = reduced
 PNR_SIZE_link = reduced
@@ -48,6 +51,16 @@ PNR_SIZE_xlat = full
 PNR_SIZE_req = reduced
 PNR_SIZE_acc = full
 PNR_SIZE_regs = full
+PNR_SIZE_link_bank = reduced
+PNR_SIZE_link_ob = reduced
+PNR_SIZE_link_queue = reduced
+PNR_SIZE_link_count = full
+PNR_SIZE_chase_walk = reduced
+PNR_SIZE_chase_alloc = reduced
+PNR_SIZE_chase_engine = reduced
+PNR_SIZE_chase_pick = reduced
+PNR_SIZE_chase_report = reduced
+PNR_RUNS = $(SYN_UNITS) $(PNR_UNITS)
 
 pnr_size = $(or $(PNR_SIZE),$(PNR_SIZE_$(1)))
 PNR_CHECK_UNIT = $(patsubst mpf_%,%,$(PNR_TOP))
@@ -63,7 +76,7 @@ pnr:
 	exit $$status
 
 pnr-unit:
-	@test -n "$(filter $(patsubst mpf_%,%,$(UNIT)),$(SYN_UNITS))" || { echo "usage: make pnr-unit UNIT=<$(SYN_UNITS)> [PNR_SIZE=full|reduced]"; exit 1; }
+	@test -n "$(filter $(patsubst mpf_%,%,$(UNIT)),$(PNR_RUNS))" || { echo "usage: make pnr-unit UNIT=<$(sort $(PNR_RUNS))> [PNR_SIZE=full|reduced]"; exit 1; }
 	$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT)
 	$(MAKE) --no-print-directory pnr-check PNR_TOP=$(UNIT_TOP)
 
@@ -79,7 +92,7 @@ pnr-layout:
 
 # the synthesis step of a layout alone, for the cell count at the layout size
 pnr-synth:
-	@test -n "$(filter full reduced,$(PNR_UNIT_SIZE))" || { echo "usage: make pnr-synth UNIT=<$(SYN_UNITS)> [PNR_SIZE=full|reduced]"; exit 1; }
+	@test -n "$(filter full reduced,$(PNR_UNIT_SIZE))" || { echo "usage: make pnr-synth UNIT=<$(sort $(PNR_RUNS))> [PNR_SIZE=full|reduced]"; exit 1; }
 	mkdir -p $(PNR_WORK)
 	$(PNR_UNIT_FLOW) synth
 	@stat=$(PNR_WORK)/reports/asap7/$(UNIT_TOP)/$(PNR_UNIT_SIZE)/synth_stat.txt; \
@@ -87,5 +100,5 @@ pnr-synth:
 		| grep -E "cells$$|fakeregfile|Chip area"
 
 pnr-check:
-	@test -n "$(filter $(PNR_CHECK_UNIT),$(SYN_UNITS))" || { echo "usage: make pnr-check PNR_TOP=mpf_<$(SYN_UNITS)> [PNR_SIZE=full|reduced]"; exit 1; }
+	@test -n "$(filter $(PNR_CHECK_UNIT),$(PNR_RUNS))" || { echo "usage: make pnr-check PNR_TOP=mpf_<$(sort $(PNR_RUNS))> [PNR_SIZE=full|reduced]"; exit 1; }
 	python3 syn/pnr_check.py $(PNR_WORK) $(PNR_TOP) $(call pnr_size,$(PNR_CHECK_UNIT))
