@@ -10,6 +10,14 @@ SVA_F := rtl/mpf_sva.f
 MODELS_F := rtl/mpf_asap7_models.f
 HDL := $(shell find rtl dv -name '*.v' -o -name '*.sv' | sort)
 
+# compiler cache for every verilator build, kept in the build folder
+# the mutant copies inherit these, so their builds share the cache of the main tree
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export OBJCACHE
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+
 .PHONY: all lint lint-verilator lint-slang lint-format elab test format synth pnr coverage formal mutants clean
 
 all: lint elab test
