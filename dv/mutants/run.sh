@@ -6,7 +6,7 @@ table=$1
 shift
 root=$(git rev-parse --show-toplevel)
 work=${MUTANT_WORK:-$root/build/mutants}
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-$(nproc)}
 mkdir -p "$work"
 
 run_one() {
