@@ -31,8 +31,9 @@ include dv/mutants.mk
 include dv/gls.mk
 include syn/syn.mk
 
-# lint
-lint: lint-verilator lint-slang lint-format
+# lint, the three tools side by side
+lint:
+	@$(MAKE) --no-print-directory -j3 -k -O lint-verilator lint-slang lint-format
 
 lint-verilator:
 	verilator --lint-only -Wall -f $(SIM_F) --top-module mpf_top
@@ -64,5 +65,9 @@ clean:
 	rm -rf $(BUILD)
 
 # tests
+# test-top and timing-summary share the testbench and traces, so both are built first and then
+# every suite target runs at once; a build that fails here fails again in test-top with its log
 test:
+	@mkdir -p $(TB_DIR)
+	@$(MAKE) --no-print-directory -j$(NPROC) tb-build traces >$(TB_DIR)/prebuild.log 2>&1 || true
 	BUILD=$(BUILD) dv/run_suite.sh $(UNIT_TESTS) test-top timing-summary

@@ -1,16 +1,28 @@
 #!/usr/bin/env bash
-# Runs each make target given, reads its closing "N passed, N failed" line and sums them.
+# Runs the make targets given side by side, reads each one's closing "N passed, N failed" line and sums them.
 # A target that exits non-zero without such a line counts as one failure.
 set -u
 build=${BUILD:-build}
 mkdir -p "$build/suite"
+
+# every target at once, each with its own log and exit status
+for target in "$@"; do
+  log="$build/suite/$target.log"
+  rm -f "$log" "$log.rc"
+  (
+    make --no-print-directory "$target" >"$log" 2>&1
+    echo $? >"$log.rc"
+  ) &
+done
+wait
+
 total_pass=0
 total_fail=0
 status=0
 for target in "$@"; do
   log="$build/suite/$target.log"
-  make --no-print-directory "$target" >"$log" 2>&1
-  rc=$?
+  rc=$(cat "$log.rc" 2>/dev/null)
+  [ -n "$rc" ] || rc=1
   line=$(grep -E '^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [ -z "$line" ]; then
     echo "$target: no result line (exit $rc), counted as one failure; see $log"
