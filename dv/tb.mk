@@ -84,7 +84,7 @@ $(TOP_TIMING:timing_%=test-timing-%): test-timing-%: $(TB_BIN)
 	@( $(call tb_run,timing_$*) ); status=$$?; grep -h '^MEASURE timing' $(TB_DIR)/timing_$*.log; exit $$status
 
 timing-summary: $(TB_BIN)
-	@$(MAKE) --no-print-directory traces >$(TB_DIR)/traces.log 2>&1 || echo "traces: not built, see $(TB_DIR)/traces.log"
+	@$(MAKE) --no-print-directory traces >$(TB_DIR)/timing-traces.log 2>&1 || echo "traces: not built, see $(TB_DIR)/timing-traces.log"
 	@rm -f $(TB_DIR)/timing.txt
 	@printf '%s\n' $(TOP_TIMING:timing_%=%) | xargs -P $(NPROC) -I{} $(MAKE) --no-print-directory -s test-timing-{} \
 		>>$(TB_DIR)/timing.txt 2>&1 || true
