@@ -41,13 +41,10 @@ formal-sva: $(FORMAL_SVA_BIN)
 		&& echo "PASS sva_props (seed $(FORMAL_SEED))" \
 		|| { echo "FAIL sva_props (seed $(FORMAL_SEED))"; grep -E "^(activity|FAIL)|Error" $(FORMAL_DIR)/sva/run.log | head -n 8; false; }
 
-# the proofs and the concurrent-assertion run side by side
 formal:
 	@mkdir -p $(FORMAL_DIR)
-	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory formal-sva >$(FORMAL_DIR)/sva.txt 2>&1 & \
-		$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory formal-proofs >$(FORMAL_DIR)/results.txt 2>&1; \
-		wait
-	@cat $(FORMAL_DIR)/sva.txt >>$(FORMAL_DIR)/results.txt
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory formal-proofs >$(FORMAL_DIR)/results.txt 2>&1 || true
+	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory formal-sva >>$(FORMAL_DIR)/results.txt 2>&1 || true
 	@cat $(FORMAL_DIR)/results.txt
 	@pass=$$(grep -c '^PASS ' $(FORMAL_DIR)/results.txt); \
 		fail=$$(( $(words $(FORMAL_PROOFS)) + 1 - pass )); \
