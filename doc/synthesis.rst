@@ -591,59 +591,90 @@ together cover the same hash bits at every size.
 Layout
 ------
 
-The whole block is far above the 40,000 cells that the stock flow can route
-in a session on the build machine (about 30,000 cells an hour with four
-threads), so it is laid out unit by unit. Each of the eight units of
-``mpf_top`` is a separate run of the stock flow with the same
-``syn/config.mk`` and ``syn/constraints.sdc`` and four threads
-(``PNR_CORES``, passed as ``NUM_CORES``). A unit under about 40,000 cells
-is laid out at full size and a larger one at the ``MPF_LAYOUT`` sizes
-(``LAYOUT=1``), as the table in ``syn/syn.mk`` sets. Every run goes through
-floorplan, placement, clock tree synthesis, global and detailed route and
-the flow's final report, and writes under
-``build/syn/pnr/{logs,reports,results}/asap7/mpf_<unit>/<size>/``, so that
-no run overwrites another.
+The whole block is far above what the stock flow can route in a session on
+the build machine (about 30,000 cells an hour with four threads, and about
+18 GB of memory at 60,000 cells), so it is laid out in runs of at most about
+50,000 standard cells. Each run is a separate run of the stock flow with the
+same ``syn/config.mk`` and ``syn/constraints.sdc`` and four threads
+(``PNR_CORES``, passed as ``NUM_CORES``). A unit under that size is laid out
+whole, at full size or at the ``MPF_LAYOUT`` sizes (``LAYOUT=1``) as the
+table in ``syn/syn.mk`` sets. ``mpf_link`` and ``mpf_chase`` are above it
+even at the ``MPF_LAYOUT`` sizes, so they are laid out as their submodules.
+Every run goes through floorplan, placement, clock tree synthesis, global
+and detailed route and the flow's final report, and writes under
+``build/syn/pnr/{logs,reports,results}/asap7/mpf_<run>/<size>/``, so that no
+run overwrites another. ``make pnr`` runs the list ``PNR_UNITS`` in the
+order of the table below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 25 20 35
+   :widths: 18 12 40 30
 
-   * - Unit
-     - Cells at full size (`Results`_)
-     - Layout size
+   * - Run
+     - Size
+     - Modules it contains
      - Macros in the layout
-   * - ``mpf_dep``
-     - 50,036
-     - reduced
-     - none
-   * - ``mpf_stride``
-     - 261,142
-     - reduced
-     - none
-   * - ``mpf_link``
-     - 215,814
-     - reduced
-     - 30 ``fakeregfile_64x64``
-   * - ``mpf_chase``
-     - 100,206
-     - reduced
-     - none (payload in flops)
-   * - ``mpf_xlat``
-     - 19,206
+   * - ``mpf_acc``
      - full
+     - ``mpf_acc``
+     - none
+   * - ``mpf_xlat``
+     - full
+     - ``mpf_xlat``, ``mpf_xlat_arb``, ``mpf_xlat_check``,
+       ``mpf_xlat_missq``, ``mpf_xlat_queue``, ``mpf_xlat_utlb``
      - none
    * - ``mpf_req``
-     - 46,922
      - reduced
+     - ``mpf_req``, ``mpf_req_filter``
      - none
-   * - ``mpf_acc``
-     - 26,360
-     - full
+   * - ``mpf_stride``
+     - reduced
+     - ``mpf_stride`` and its five ``mpf_stride_*`` submodules
+     - none
+   * - ``mpf_dep``
+     - reduced
+     - ``mpf_dep``, ``mpf_dep_decode``, ``mpf_dep_order``,
+       ``mpf_dep_select``, ``mpf_pc_hash``
      - none
    * - ``mpf_regs``
-     - 12,586
      - full
+     - ``mpf_regs``
      - none
+   * - ``mpf_link_bank``
+     - reduced
+     - ``mpf_link_bank``, ``mpf_link_beta``, ``mpf_link_flip``,
+       ``mpf_link_out``, ``mpf_link_select``, ``mpf_link_update``,
+       ``mpf_link_add``, ``mpf_link_sumeq``, ``mpf_link_direct``,
+       ``mpf_ram_1r1w``, ``mpf_ram_1r1w_asap7``
+     - 15 ``fakeregfile_64x64``
+   * - ``mpf_link_ob``
+     - reduced
+     - ``mpf_link_ob``
+     - none
+   * - ``mpf_link_queue``
+     - reduced
+     - ``mpf_link_queue``
+     - none
+   * - ``mpf_link_count``
+     - full
+     - ``mpf_link_count``
+     - none
+   * - ``mpf_chase_walk``
+     - reduced
+     - ``mpf_chase_walk``
+     - none
+   * - ``mpf_chase_alloc``, ``mpf_chase_engine``, ``mpf_chase_pick``,
+       ``mpf_chase_report``
+     - reduced
+     - each its own module, ``mpf_chase_event`` inside ``mpf_chase_report``
+     - none
+
+``mpf_link``, ``mpf_chase`` and ``mpf_top`` themselves are in no run. The
+top of ``mpf_link`` holds little beyond its submodules, but ``mpf_chase``
+holds the entry state and the two payload arrays in flops (about 72,000
+cells at 16 entries), so it needs a layout size of its own or the stock
+flow's hierarchical build (``BLOCKS``), with its submodules hardened first.
+Neither is set up.
 
 Synthesis keeps the module hierarchy as in ``make synth``, and OpenROAD
 links the netlist flat. The floorplan uses 40% core utilization, a square
