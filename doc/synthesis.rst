@@ -671,8 +671,8 @@ order of the table below.
 
 ``mpf_link``, ``mpf_chase`` and ``mpf_top`` themselves are in no run. The
 top of ``mpf_link`` holds little beyond its submodules, but ``mpf_chase``
-holds the entry state and the two payload arrays in flops (about 72,000
-cells at 16 entries), so it needs a layout size of its own or the stock
+holds the entry state and the two payload arrays in flops (the arrays alone
+are 35,972 cells at 16 entries), so it needs a layout size of its own or the stock
 flow's hierarchical build (``BLOCKS``), with its submodules hardened first.
 Neither is set up.
 
