@@ -377,6 +377,16 @@ module mpf_link_bank #(
       .obs_ok    (s3_obs_ok)
   );
 
+  // the compare reads the low 48 bits of the addresses
+  reg [S*BW-1:0] s3_obs_va_low;
+  always @(*) begin : p_obs_va_low
+    integer c;
+
+    for (c = 0; c < S; c = c + 1) begin
+      s3_obs_va_low[c*BW+:BW] = s3_obs_va_reg[c*VW+:BW];
+    end
+  end
+
   wire [S*SLOT_W-1:0] slots_next;
   wire confident;
   wire [S-1:0] pred;
@@ -393,28 +403,28 @@ module mpf_link_bank #(
   mpf_link_update #(
       .SLOT_W(SLOT_W)
   ) u_update (
-      .hit          (s3_op_reg && s3_hit_reg),
-      .slots        (s3_entry[E_SLOTS+:S*SLOT_W]),
-      .own_hash     (s3_hash_reg),
-      .value        (s3_value_reg),
-      .obs_valid    (s3_obs_valid_reg),
-      .obs_cons_hash(s3_obs_hash_reg),
-      .obs_va       (s3_obs_va_reg),
-      .last_value   (s3_last_reg),
-      .obs_beta     (beta_i),
-      .obs_ok       (s3_obs_ok),
-      .slots_next   (slots_next),
-      .confident    (confident),
-      .pred         (pred),
-      .pred_self    (pred_self),
-      .pred_alpha   (pred_alpha),
-      .pred_beta    (pred_beta),
-      .pred_va      (pred_va),
-      .pred_va_ok   (pred_va_ok),
-      .recognized   (recognized),
-      .unplaced     (unplaced),
-      .flip         (flip),
-      .flip_index   (flip_index)
+      .hit           (s3_op_reg && s3_hit_reg),
+      .slots         (s3_entry[E_SLOTS+:S*SLOT_W]),
+      .own_hash      (s3_hash_reg),
+      .value         (s3_value_reg),
+      .obs_valid     (s3_obs_valid_reg),
+      .obs_cons_hash (s3_obs_hash_reg),
+      .obs_va_low    (s3_obs_va_low),
+      .last_value_low(s3_last_reg[BW-1:0]),
+      .obs_beta      (beta_i),
+      .obs_ok        (s3_obs_ok),
+      .slots_next    (slots_next),
+      .confident     (confident),
+      .pred          (pred),
+      .pred_self     (pred_self),
+      .pred_alpha    (pred_alpha),
+      .pred_beta     (pred_beta),
+      .pred_va       (pred_va),
+      .pred_va_ok    (pred_va_ok),
+      .recognized    (recognized),
+      .unplaced      (unplaced),
+      .flip          (flip),
+      .flip_index    (flip_index)
   );
 
   always @(*) begin

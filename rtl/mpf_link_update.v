@@ -11,8 +11,8 @@ module mpf_link_update #(
     // applied observations, in priority order
     input wire [                        `MPF_LINK_SLOTS-1:0] obs_valid,
     input wire [            `MPF_LINK_SLOTS*`MPF_HASH_W-1:0] obs_cons_hash,
-    input wire [              `MPF_LINK_SLOTS*`MPF_VA_W-1:0] obs_va,
-    input wire [                              `MPF_XLEN-1:0] last_value,
+    input wire [            `MPF_LINK_SLOTS*`MPF_BETA_W-1:0] obs_va_low,
+    input wire [                            `MPF_BETA_W-1:0] last_value_low,
     input wire [`MPF_LINK_SLOTS*`MPF_ALPHAS*`MPF_BETA_W-1:0] obs_beta,
     input wire [            `MPF_LINK_SLOTS*`MPF_ALPHAS-1:0] obs_ok,
 
@@ -39,7 +39,6 @@ module mpf_link_update #(
   localparam integer BW = `MPF_BETA_W;
   localparam integer QW = `MPF_Q_W;
   localparam integer SUM_W = `MPF_XLEN + 4;
-  localparam integer VW = `MPF_VA_W;
 
   // slot fields
   localparam integer F_VALID = 0;
@@ -71,10 +70,9 @@ module mpf_link_update #(
   reg [BW-1:0] new_beta[0:S-1][0:A-1];
   reg [A-1:0] new_ok[0:S-1];
   reg [A-1:0] equal[0:S-1];
-  reg [S-1:0] routed;
-  reg [VW-1:0] new_va[0:S-1];
-  reg [S*A*SUM_W-1:0] eq_a;
-  reg [S*A*SUM_W-1:0] eq_b;
+  reg [BW-1:0] new_va[0:S-1];
+  reg [S*A*BW-1:0] eq_a;
+  reg [S*A*BW-1:0] eq_b;
   wire [S*A-1:0] sum_equal;
   // verilator lint_off UNUSEDSIGNAL // read only by the bound checker
   reg [S*A-1:0] equal_ref;
@@ -96,10 +94,10 @@ module mpf_link_update #(
   reg [A-1:0] newcomer_ok;
   reg [HW-1:0] newcomer_hash;
   reg [BW-1:0] newcomer_beta[0:A-1];
-  reg [SUM_W-1:0] csa_x;
-  reg [SUM_W-1:0] csa_y;
-  reg [SUM_W-1:0] csa_z;
-  reg [SUM_W-2:0] csa_g;
+  reg [BW-1:0] csa_x;
+  reg [BW-1:0] csa_y;
+  reg [BW-1:0] csa_z;
+  reg [BW-2:0] csa_g;
 
   always @(*) begin : p_slot_valid
     integer s;
@@ -212,19 +210,17 @@ module mpf_link_update #(
     // observation routed to each slot; a victim is never matched, so the
     // compare uses the matched observation alone and runs beside the slot choice
     has_obs = {S{1'b0}};
-    routed  = {S{1'b0}};
     for (s = 0; s < S; s = s + 1) begin
       new_ok[s] = {A{1'b0}};
-      new_va[s] = {VW{1'b0}};
+      new_va[s] = {BW{1'b0}};
       for (a = 0; a < A; a = a + 1) begin
         new_beta[s][a] = {BW{1'b0}};
       end
       for (c = 0; c < S; c = c + 1) begin
         if (match[c][s]) begin
           has_obs[s] = 1'b1;
-          routed[s]  = 1'b1;
           new_ok[s]  = obs_ok[c*A+:A];
-          new_va[s]  = obs_va[c*VW+:VW];
+          new_va[s]  = obs_va_low[c*BW+:BW];
           for (a = 0; a < A; a = a + 1) begin
             new_beta[s][a] = obs_beta[(c*A+a)*BW+:BW];
           end
@@ -236,21 +232,22 @@ module mpf_link_update #(
     end
   end
 
-  // va - alpha * V == beta at full width, as va + ~(alpha * V) + ~beta + 2 == 0
-  // through one carry-save step, so the compare does not wait for the sum
+  // low 48 bits of va - alpha * V == beta, as va + ~(alpha * V) + ~beta + 2 == 0
+  // through one carry-save step so the compare does not wait for the sum, with
+  // the range and marker flag of the observation covering the high bits
   always @(*) begin : p_csa
     integer s;
     integer a;
 
     for (s = 0; s < S; s = s + 1) begin
       for (a = 0; a < A; a = a + 1) begin
-        csa_x = {{(SUM_W - VW) {new_va[s][VW-1]}}, new_va[s]};
-        csa_y = ~({{(SUM_W - `MPF_XLEN) {last_value[`MPF_XLEN-1]}}, last_value} << a);
-        csa_z = ~{{(SUM_W - BW) {beta[s][a][BW-1]}}, beta[s][a]};
-        eq_a[(s*A+a)*SUM_W+:SUM_W] = csa_x ^ csa_y ^ csa_z;
-        csa_g = (csa_x[SUM_W-2:0] & csa_y[SUM_W-2:0]) | (csa_x[SUM_W-2:0] & csa_z[SUM_W-2:0]) |
-            (csa_y[SUM_W-2:0] & csa_z[SUM_W-2:0]);
-        eq_b[(s*A+a)*SUM_W+:SUM_W] = {csa_g, 1'b0};
+        csa_x = new_va[s];
+        csa_y = ~(last_value_low << a);
+        csa_z = ~beta[s][a];
+        eq_a[(s*A+a)*BW+:BW] = csa_x ^ csa_y ^ csa_z;
+        csa_g = (csa_x[BW-2:0] & csa_y[BW-2:0]) | (csa_x[BW-2:0] & csa_z[BW-2:0]) |
+            (csa_y[BW-2:0] & csa_z[BW-2:0]);
+        eq_b[(s*A+a)*BW+:BW] = {csa_g, 1'b0};
       end
     end
   end
@@ -264,7 +261,7 @@ module mpf_link_update #(
     fast_equal_ok = 1'b1;
     for (s = 0; s < S; s = s + 1) begin
       for (a = 0; a < A; a = a + 1) begin
-        equal[s][a] = routed[s] && sum_equal[s*A+a] && beta[s][a] != UNUSABLE;
+        equal[s][a] = new_ok[s][a] && sum_equal[s*A+a];
         equal_ref[s*A+a] = new_ok[s][a] && new_beta[s][a] == beta[s][a];
         if (equal[s][a] != equal_ref[s*A+a]) begin
           fast_equal_ok = 1'b0;
@@ -282,6 +279,9 @@ module mpf_link_update #(
           q_next = {QW{1'b0}};
           beta_next = newcomer_ok[a] ? newcomer_beta[a] : UNUSABLE;
         end else if (has_obs[s]) begin
+          // a match means beta_i equals the stored beta, so the written beta
+          // is beta_i or the marker and does not wait for the compare
+          beta_next = new_ok[s][a] ? new_beta[s][a] : UNUSABLE;
           if (equal[s][a]) begin
             q_next = (q[s][a] == Q_MAX) ? Q_MAX : q[s][a] + 2'd1;
             if (q[s][a] >= Q_PREDICT) begin
@@ -289,10 +289,8 @@ module mpf_link_update #(
             end
           end else if (!new_ok[s][a]) begin
             q_next = {QW{1'b0}};
-            beta_next = UNUSABLE;
           end else begin
             q_next = (q[s][a] == {QW{1'b0}}) ? {QW{1'b0}} : q[s][a] - 2'd1;
-            beta_next = new_beta[s][a];
           end
         end
         if (q_next != {QW{1'b0}}) begin
@@ -341,11 +339,11 @@ module mpf_link_update #(
   generate
     for (ge = 0; ge < S * A; ge = ge + 1) begin : g_equal
       mpf_link_sumeq #(
-          .WIDTH(SUM_W)
+          .WIDTH(BW)
       ) u_equal (
-          .a (eq_a[ge*SUM_W+:SUM_W]),
-          .b (eq_b[ge*SUM_W+:SUM_W]),
-          .k ({{(SUM_W - 1) {1'b1}}, 1'b0}),
+          .a (eq_a[ge*BW+:BW]),
+          .b (eq_b[ge*BW+:BW]),
+          .k ({{(BW - 1) {1'b1}}, 1'b0}),
           .eq(sum_equal[ge])
       );
     end
