@@ -18,15 +18,21 @@ module mpf_link_beta (
   localparam integer SUM_W = `MPF_XLEN + 4;
   localparam [BW-1:0] UNUSABLE = {1'b1, {(BW - 1) {1'b0}}};
 
-  // beta_i for each observation and alpha, at full width. The second stage
-  // only selects the observations and registers them with the last value; the
-  // sum runs here, where only the written beta waits for it. The compare does
-  // not use it (mpf_link_update compares the slot's beta sum-addressed) and the
-  // range and marker test below runs beside it.
-  reg  [S*A*SUM_W-1:0] sub_a;
-  reg  [S*A*SUM_W-1:0] sub_b;
-  wire [S*A*SUM_W-1:0] diff;
-  reg  [   S*A*BW-1:0] beta_i_c;
+  // beta_i = a + b + 1 for each observation and alpha, with a the address and
+  // b the inverted alpha * V. One 47-bit sum gives the low bits of beta_i and
+  // the carry into bit 47, which the range test takes. The compare does not
+  // use beta_i (mpf_link_update compares the slot's beta sum-addressed) and the
+  // high bits are tested carry-free for both carries beside the sum. The marker
+  // -2^47 is a carry-free equality on the low 48 bits, which is enough because
+  // an in-range beta_i has its high bits equal to bit 47.
+  localparam integer LO_W = BW - 1;
+  localparam integer HI_W = SUM_W - LO_W;
+  localparam [BW-1:0] MARKER_M1 = UNUSABLE - {{(BW - 1) {1'b0}}, 1'b1};
+  reg  [   S*A*SUM_W-1:0] sub_a;
+  reg  [   S*A*SUM_W-1:0] sub_b;
+  wire [S*A*(LO_W+1)-1:0] low_sum;
+  reg  [      S*A*BW-1:0] beta_i_c;
+  reg  [         S*A-1:0] obs_ok_c;
 
   always @(*) begin : p_sub_a
     integer c;
@@ -42,37 +48,6 @@ module mpf_link_beta (
 
   genvar gi;
   generate
-    for (gi = 0; gi < S * A; gi = gi + 1) begin : g_sub
-      mpf_link_add #(
-          .WIDTH(SUM_W)
-      ) u_sub (
-          .a  (sub_a[gi*SUM_W+:SUM_W]),
-          .b  (sub_b[gi*SUM_W+:SUM_W]),
-          .cin(1'b1),
-          .sum(diff[gi*SUM_W+:SUM_W])
-      );
-    end
-  endgenerate
-
-  always @(*) begin : p_beta_i
-    integer i;
-
-    for (i = 0; i < S * A; i = i + 1) begin
-      beta_i_c[i*BW+:BW] = diff[i*SUM_W+:BW];
-    end
-  end
-
-  // the range and marker test of beta_i = a + b + 1 (a the address, b the
-  // inverted alpha * V) without the full sum: the carry into bit 47 comes from
-  // a 47-bit sum, the high bits are tested carry-free for both carries, and the
-  // marker -2^47 is a carry-free equality at full width
-  localparam integer LO_W = BW - 1;
-  localparam integer HI_W = SUM_W - LO_W;
-  localparam [SUM_W-1:0] MARKER_M1 = {{(SUM_W - BW) {1'b1}}, UNUSABLE} - {{(SUM_W - 1) {1'b0}}, 1'b1};
-  wire [S*A*(LO_W+1)-1:0] low_sum;
-  reg [S*A-1:0] obs_ok_c;
-
-  generate
     for (gi = 0; gi < S * A; gi = gi + 1) begin : g_low
       mpf_link_add #(
           .WIDTH(LO_W + 1)
@@ -84,6 +59,15 @@ module mpf_link_beta (
       );
     end
   endgenerate
+
+  always @(*) begin : p_beta_i
+    integer i;
+
+    for (i = 0; i < S * A; i = i + 1) begin
+      beta_i_c[i*BW+:LO_W] = low_sum[i*(LO_W+1)+:LO_W];
+      beta_i_c[i*BW+LO_W]  = sub_a[i*SUM_W+LO_W] ^ sub_b[i*SUM_W+LO_W] ^ low_sum[i*(LO_W+1)+LO_W];
+    end
+  end
 
   wire [S*A-1:0] hi_zero;
   wire [S*A-1:0] hi_ones;
@@ -117,10 +101,10 @@ module mpf_link_beta (
           .eq(hi_m2[gi])
       );
       mpf_link_sumeq #(
-          .WIDTH(SUM_W)
+          .WIDTH(BW)
       ) u_marker (
-          .a (sub_a[gi*SUM_W+:SUM_W]),
-          .b (sub_b[gi*SUM_W+:SUM_W]),
+          .a (sub_a[gi*SUM_W+:BW]),
+          .b (sub_b[gi*SUM_W+:BW]),
           .k (MARKER_M1),
           .eq(is_marker[gi])
       );
@@ -138,20 +122,25 @@ module mpf_link_beta (
     end
   end
 
-  // the same test from the sum, read only by the bound checker
+  // the same test and beta_i from the full sum, read only by the bound checker
   // verilator lint_off UNUSEDSIGNAL
-  reg [S*A-1:0] obs_ok_ref;
+  reg [  S*A-1:0] obs_ok_ref;
+  reg             beta_i_equal;
+  reg [SUM_W-1:0] diff;
   // verilator lint_on UNUSEDSIGNAL
   always @(*) begin : p_obs_ok_ref
     integer i;
 
+    beta_i_equal = 1'b1;
     for (i = 0; i < S * A; i = i + 1) begin
-      obs_ok_ref[i] = ((diff[i*SUM_W+BW-1+:SUM_W-BW+1] == {(SUM_W - BW + 1) {1'b0}}) ||
-          (diff[i*SUM_W+BW-1+:SUM_W-BW+1] == {(SUM_W - BW + 1) {1'b1}})) &&
-          diff[i*SUM_W+:BW] != UNUSABLE;
+      diff = sub_a[i*SUM_W+:SUM_W] + sub_b[i*SUM_W+:SUM_W] + {{(SUM_W - 1) {1'b0}}, 1'b1};
+      obs_ok_ref[i] = ((diff[SUM_W-1:BW-1] == {(SUM_W - BW + 1) {1'b0}}) ||
+          (diff[SUM_W-1:BW-1] == {(SUM_W - BW + 1) {1'b1}})) && diff[BW-1:0] != UNUSABLE;
+      if (diff[BW-1:0] != beta_i_c[i*BW+:BW]) begin
+        beta_i_equal = 1'b0;
+      end
     end
   end
-
 
   assign beta_i = beta_i_c;
   assign obs_ok = obs_ok_c;

@@ -36,6 +36,7 @@ module mpf_link_checker #(
 
     input wire [1:0] fast_ok_equal,
     input wire [1:0] fast_compare_equal,
+    input wire [1:0] low_sum_equal,
 
     input wire [`MPF_OB_ENTRIES-1:0] ob_valid,
     input wire [`MPF_OB_ENTRIES-1:0] ob_stale,
@@ -165,8 +166,8 @@ module mpf_link_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) m_cand_valid[1] |->
                    m_cand_gen[`MPF_GEN_W+:`MPF_GEN_W] == ctx_gen);
 
-  // the range and marker test and the sum-addressed compare of the third
-  // stage equal the same tests made on the full beta_i sums
+  // the range and marker test, the sum-addressed compare and beta_i of the
+  // third stage equal the same results made from the full beta_i sums
   a_fast_ok_0 :
   assert property (@(posedge clk) disable iff (!rst_n) s3_op[0] |-> fast_ok_equal[0]);
   a_fast_ok_1 :
@@ -175,6 +176,10 @@ module mpf_link_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) s3_op[0] |-> fast_compare_equal[0]);
   a_fast_compare_1 :
   assert property (@(posedge clk) disable iff (!rst_n) s3_op[1] |-> fast_compare_equal[1]);
+  a_low_sum_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_op[0] |-> low_sum_equal[0]);
+  a_low_sum_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_op[1] |-> low_sum_equal[1]);
 
   // observation buffer order
   a_ob_order :
@@ -230,6 +235,7 @@ bind mpf_link mpf_link_checker u_link_checker (
     .fast_compare_equal({
       g_bank[1].u_bank.u_update.fast_equal_ok, g_bank[0].u_bank.u_update.fast_equal_ok
     }),
+    .low_sum_equal({g_bank[1].u_bank.u_beta.beta_i_equal, g_bank[0].u_bank.u_beta.beta_i_equal}),
     .ob_valid(u_ob.valid_reg),
     .ob_stale(u_ob.stale_reg),
     .ob_older(u_ob.older_flat),
