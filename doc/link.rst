@@ -35,8 +35,8 @@ a 16-entry observation buffer (OB) until that op.
        the OB selected), stamp pairing, the OB entries the op frees and its
        purge count
    * - ``mpf_link_beta``
-     - Third stage: the 16 ``beta_i`` sums and their range and marker test
-       without the sums
+     - Third stage: the 16 ``beta_i`` sums of 47 bits and their range and
+       marker test
    * - ``mpf_link_update``
      - Third stage: compare and update of the four slots, slot choice and
        predictions
@@ -52,7 +52,8 @@ a 16-entry observation buffer (OB) until that op.
    * - ``mpf_link_count``
      - Carries event counts above 7 per cycle over to later cycles
    * - ``mpf_link_add``
-     - Parallel-prefix adder used for every sum of 64 bits or more
+     - Parallel-prefix adder used for the ``beta_i``, candidate and run-ahead
+       sums
    * - ``mpf_link_sumeq``
      - Test of ``a + b == k`` without the sum, for the range and marker test
        and the beta compare
@@ -389,8 +390,8 @@ the head, which is then its cycle 1.
        address) and the last value are registered.
      - ``mpf_link_bank``, ``mpf_link_ob``, ``mpf_link_select``
    * - 3
-     - Stride verdict of a bypassed op arrives. 16 ``beta_i`` subtractions at
-       68 bits, beside them the range and marker test without the sums.
+     - Stride verdict of a bypassed op arrives. 16 ``beta_i`` subtractions of
+       47 bits, beside them the high-bit and marker tests without the sums.
        Slot match, slot choice, sum-addressed compare and ``Q`` update,
        write-back to the RAM. Best ``alpha`` on the old ``Q`` and four
        ``alpha * V + beta`` sums. ``K * stride`` by shift and add. Notice,
@@ -558,9 +559,8 @@ increments are registered to keep the counting off the stage paths.
 Timing
 ------
 
-Sums of 64 bits or more (the 16 ``beta_i`` subtractions, the four candidate
-sums and the run-ahead address), and the 16 47-bit sums of the range test,
-use ``mpf_link_add``, one adder with the carry in placed on an extra low bit,
+The four candidate sums, the run-ahead address and the 16 ``beta_i`` sums use
+``mpf_link_add``, one adder with the carry in placed on an extra low bit,
 which the flow maps as a parallel-prefix adder.
 
 The second stage runs from the OB and the bank registers to the registers
@@ -593,19 +593,23 @@ subtraction in the third stage the OB is read as before and every op sees the
 same observations.
 
 The third stage therefore does not wait for ``beta_i`` on any path that
-decides the update. The compare of a slot's beta with its observation is
-sum-addressed: ``a - alpha * V == beta`` at 68 bits is tested as ``a + ~(alpha
-* V) + ~beta + 2 == 0``, one carry-save step and a carry-free equality
-(``mpf_link_sumeq``: if ``x + y == k``, the carry into each bit is ``x ^ y ^
-k`` there, and it must equal the carry the bit below makes), and the marker
-beta never matches. The range test, which decides between a decrement and the
-unusable marker, takes the carry into bit 47 from a 47-bit sum and tests the
-21 high bits carry-free for that carry being 0 or 1, and the marker test is a
-carry-free equality at full width. Only the betas written on a mismatch and
-into a new slot wait for the 16 full subtractions, on their way into the
-write-back register and the RAM. The bound checker asserts on every op that
-the fast range test and the sum-addressed compare equal the same tests made
-on the full sums.
+decides the update. Each ``beta_i`` is one 47-bit sum of the address and the
+inverted ``alpha * V`` with a carry in, and its bit 47 is formed from the
+carry out of that sum. The range test, which decides between a decrement and
+the unusable marker, takes the same carry and tests the 21 high bits
+carry-free for that carry being 0 or 1 (``mpf_link_sumeq``: if ``x + y ==
+k``, the carry into each bit is ``x ^ y ^ k`` there, and it must equal the
+carry the bit below makes). The marker test is a carry-free equality on the
+low 48 bits, which is enough because a ``beta_i`` in range has its high bits
+equal to bit 47. The compare of a slot's beta with its observation is
+sum-addressed in the low 48 bits: ``a - alpha * V == beta`` is tested as
+``a + ~(alpha * V) + ~beta + 2 == 0``, one carry-save step and a carry-free
+equality. It is qualified by the observation's range and marker flag, which
+covers the high bits and keeps the marker beta from matching. Only the betas
+written on a mismatch and into a new slot wait for the 16 sums, on their way
+into the write-back register and the RAM. The bound checker asserts on every
+op that the range and marker flag, the sum-addressed compare and ``beta_i``
+equal the same results made from the full 68-bit sums.
 
 The third stage holds the compare-and-update loop. The best and lowest
 ``Q`` are found in parallel rather than by running maxima, and because a
@@ -710,8 +714,8 @@ one op per bank and cycle, forwarding source, the marker rule, generation of
 outgoing candidates, the OB age order, that stale OB entries
 are older than all others, that an op frees exactly the OB entries it sees,
 that a push is lost only to a full queue, and
-that the third stage's range and marker test and sum-addressed compare equal
-the same tests on the full ``beta_i`` sums.
+that the third stage's range and marker test, sum-addressed compare and
+``beta_i`` equal the same results from the full ``beta_i`` sums.
 Every case also requires the ``DROP_FLIP`` total to
 equal the reference flips that did not leave the bank.
 
