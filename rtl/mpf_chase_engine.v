@@ -119,6 +119,8 @@ module mpf_chase_engine (
   reg [`MPF_LINK_SLOT_W-1:0] next_slot;
   reg [           SLOTS-1:0] mask;
   reg [           SLOTS-1:0] same_line_as_next;
+  reg [     SLOTS*SLOTS-1:0] slot_pair;
+  reg [           SLOTS-1:0] pair_row;
 
   function automatic same_line;
     input [`MPF_VA_LINE_W-1:0] line_a;
@@ -142,21 +144,27 @@ module mpf_chase_engine (
         next_slot = k[`MPF_LINK_SLOT_W-1:0];
       end
     end
+
+    // each pair of slot lines compared once
     for (k = 0; k < SLOTS; k = k + 1) begin
-      same_line_as_next[k] = has_next & same_line(
-        sum_va_reg[k][VA_MSB:`MPF_LINE_OFF_W],
-        sum_ok_reg[k],
-        sum_va_reg[next_slot][VA_MSB:`MPF_LINE_OFF_W],
-        sum_ok_reg[next_slot]
-      );
+      slot_pair[k*SLOTS+k] = 1'b1;
+      for (j = 0; j < k; j = j + 1) begin
+        slot_pair[k*SLOTS+j] = same_line(
+          sum_va_reg[j][VA_MSB:`MPF_LINE_OFF_W],
+          sum_ok_reg[j],
+          sum_va_reg[k][VA_MSB:`MPF_LINE_OFF_W],
+          sum_ok_reg[k]
+        );
+        slot_pair[j*SLOTS+k] = slot_pair[k*SLOTS+j];
+      end
+    end
+
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      pair_row = slot_pair[k*SLOTS+:SLOTS];
+      same_line_as_next[k] = has_next & pair_row[next_slot];
       mask[k] = sum_slot_valid_reg[k] & ~same_line_as_next[k];
       for (j = 0; j < k; j = j + 1) begin
-        if (sum_slot_valid_reg[j] & same_line(
-                sum_va_reg[j][VA_MSB:`MPF_LINE_OFF_W],
-                sum_ok_reg[j],
-                sum_va_reg[k][VA_MSB:`MPF_LINE_OFF_W],
-                sum_ok_reg[k]
-            )) begin
+        if (sum_slot_valid_reg[j] & slot_pair[k*SLOTS+j]) begin
           mask[k] = 1'b0;
         end
       end
