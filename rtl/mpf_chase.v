@@ -136,6 +136,7 @@ module mpf_chase (
   // state decode
   reg [ENTRIES-1:0] is_free;
   reg [ENTRIES-1:0] is_wait;
+  reg [ENTRIES-1:0] is_ready;
   reg [ENTRIES-1:0] is_park;
   reg [ENTRIES-1:0] is_timed;
   reg [ENTRIES-1:0] is_pending;
@@ -147,6 +148,7 @@ module mpf_chase (
     for (i = 0; i < ENTRIES; i = i + 1) begin
       is_free[i] = state_reg[i] == ST_FREE;
       is_wait[i] = state_reg[i] == ST_WAIT;
+      is_ready[i] = state_reg[i] == ST_READY;
       is_park[i] = state_reg[i] == ST_PARK;
       is_pending[i] = (state_reg[i] == ST_ISSUE) | (state_reg[i] == ST_SENDING) |
           (state_reg[i] == ST_FOLLOW) | (state_reg[i] == ST_LOCAL) | (state_reg[i] == ST_WAIT);
@@ -190,7 +192,7 @@ module mpf_chase (
     for (i = 0; i < ENTRIES; i = i + 1) begin
       issue_request[i] = (state_reg[i] == ST_ISSUE) & ~expire[i] & ~ending_reg[i];
       local_request[i] = (state_reg[i] == ST_LOCAL) & ~expire[i] & ~ending_reg[i];
-      ready_request[i] = (state_reg[i] == ST_READY) & ~expire[i] & ~ending_reg[i];
+      ready_request[i] = is_ready[i] & ~expire[i] & ~ending_reg[i];
     end
   end
 
@@ -571,9 +573,9 @@ module mpf_chase (
       is_read_next[i] = (state_next[i] == ST_ISSUE) | (state_next[i] == ST_SENDING) |
           (state_next[i] == ST_FOLLOW) | (state_next[i] == ST_LOCAL) | (state_next[i] == ST_WAIT);
       follow_local[i] = (state_reg[i] == ST_FOLLOW) & ~expire[i] & ~is_wait[leader_reg[i]] &
-          (state_reg[leader_reg[i]] == ST_READY);
+          is_ready[leader_reg[i]];
       follow_resend[i] = (state_reg[i] == ST_FOLLOW) & ~expire[i] & ~is_wait[leader_reg[i]] &
-          (state_reg[leader_reg[i]] != ST_READY);
+          ~is_ready[leader_reg[i]];
     end
   end
 
