@@ -529,8 +529,8 @@ each entry's last read from ``m_vread`` and ``m_lread``.
 Unit testbench
 --------------
 
-``dv/unit/chase/run.sh`` (build folder ``$BUILD/chase``, default
-``build/chase``) builds ``mpf_chase`` with ``mpf_req``, both checkers, a
+``make test-unit-chase`` runs ``dv/unit/run_unit.sh`` (build folder
+``$BUILD/chase``, default ``build/chase``), which builds ``mpf_chase`` with ``mpf_req``, both checkers, a
 translation stand-in with identity pages and the null and canonical checks,
 and an L2 model that answers value reads from a memory image after 20 to 40
 cycles unless a case says otherwise (fixed seed). Verilator builds it with

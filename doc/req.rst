@@ -265,7 +265,7 @@ notice for ``MPF_CHASE_ENTRIES`` cycles without being picked
 Unit test
 ---------
 
-``make test-unit-req`` runs ``dv/unit/req/run.sh``, which builds the
+``make test-unit-req`` runs ``dv/unit/run_unit.sh``, which builds the
 testbench in ``dv/unit/req/`` with Verilator, assertions on and random initial
 state, and ends with an ``N passed, N failed`` line (``SEED`` selects the
 seed, 1 by default). The testbench holds a cycle reference of the unit,

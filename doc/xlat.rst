@@ -444,7 +444,8 @@ check results it reads (``gen_ok``, ``enable_ok``, ``canon_ok``, ``page_ok``,
 Unit test
 ---------
 
-``dv/unit/xlat/run.sh`` builds the testbench in ``dv/unit/xlat/`` with
+``make test-unit-xlat`` runs ``dv/unit/run_unit.sh``, which builds the
+testbench in ``dv/unit/xlat/`` with
 Verilator, assertions on and random initial state, and prints one line per
 test and a final ``N passed, N failed`` line (``SEED`` selects the seed, 1 by
 default). The testbench holds its own model of the checks and of per-ASID,
