@@ -123,7 +123,7 @@ cycle, in the back-to-back replay unless the memory-timing replay is named.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Retire stalls | zero, ever | zero: the retire tap has no ready signal | structural |
-| Training drops at two loads per cycle | zero on the team's kernels | 0 on each of spmv, spmv8, colscan, list, tree, hash, isort, stride; 8 observation-buffer expiries on spmv8_rows, all in its first 90 cycles (known issue), with 29,056 observations superseded beyond the four per producer instance that an op can apply (not a training drop, equal to the model) | `make test-top-kernel_<name>` |
+| Training drops at two loads per cycle | zero on the team's kernels | 0 on each of spmv, spmv8, spmv8_rows, colscan, list, tree, hash, isort and stride, with 29,056 observations on spmv8_rows superseded beyond the four per producer instance that an op can apply (not a training drop, equal to the model) | `make test-top-kernel_<name>` |
 | Unlimited model's L set beyond the best four consumers of each producer (model figure) | none set | spmv8_rows 288 of 16,936 (1.7%), tree 112 of 34,831 (0.3%), 0 on spmv, spmv8, colscan, list, hash, isort (stride has no links) | `make test-top-kernel_<name>` |
 | Direct-path latency on a micro-TLB hit | 6 cycles or fewer | 6 cycles | `make test-top-latency` |
 | Coverage of the unlimited model's link set | at least 85% | spmv 100.0%, spmv8 99.9%, spmv8_rows 98.7% (was 55.7%), colscan 100.0%, list 100.0%, tree 93.1%, hash 100.0%, isort 100.0% (stride has no links) | `make test-top-kernel_<name>` |
@@ -144,34 +144,42 @@ once its data would have returned from a model L1D (4 cycles), L2 (20 to 40
 cycles) or memory (200 cycles), where a line the block prefetched or
 value-read is an L2 hit. It gives the share of demand L1 misses whose line
 was requested by the block first, the share of prefetches later hit by a
-demand load, and the requests per 1,000 loads. The requirements set no
-target for these. Each timing test fails when its covered or useful share falls
-under a floor set a margin below this release's figure
-(`doc/verification.rst`, Replay floors). The floors are this project's
-regression floors, not targets of the requirements or the specification.
-Before is the previous release (`01e29e9`), after is this one (`28409a2`,
-the last full `make test`). The short-stride rule raised spmv, spmv8 and
-colscan, whose floors rose with them. `rand_values` fell below its floor
-with the short-stride rule, whose line-distance targets cost it most of its
-value reads, and is a known failure (`doc/known_issues.rst`).
+demand load, and the requests per 1,000 loads. It also splits the covered
+misses by the source of the first request of their line (stride, direct
+link, run-ahead consumer, hop consumer, value read) and counts a covered
+miss as late when that request had not returned when the demand load
+missed (`doc/verification.rst`). The requirements set no target for these.
+Each timing test fails when its covered or useful share falls under a floor
+set a margin below a release's figure (`doc/verification.rst`, Replay
+floors). The floors are this project's regression floors, not targets of
+the requirements or the specification. Before is the previous release
+(`6e60092`), after is this one (`make test` of `1487fc7`, whose later
+commits change no behaviour at the ports). colscan fell by 4.1 points with
+this release's changes (the observation purge at a tag miss, the chase
+followers that resend their reads and the walk-check rewrite), and its
+stride share fell from 2,454 to 1,883 covered misses while run-ahead rose
+from 2,414 to 2,801. Which change moved it has not been traced
+(`doc/known_issues.rst`). `rand_values` stays below its floor, because the
+run-ahead reads of its lines are dropped at the filter after stride
+prefetches of the same lines, and is a known failure.
 
-| Trace | Covered L1 misses before, after | Useful prefetches after | Requests per 1,000 loads before, after | Make target |
-|---|---|---|---|---|
-| spmv | 74.1%, 88.6% | 93.2% | 334.1, 333.9 | `make test-timing-spmv` |
-| spmv8 | 85.0%, 91.6% | 99.7% | 329.4, 328.4 | `make test-timing-spmv8` |
-| colscan | 77.0%, 85.1% | 82.7% | 166.4, 162.6 | `make test-timing-colscan` |
-| spmv8_rows | 88.3%, 90.3% | 98.9% | 265.4, 324.2 | `make test-timing-spmv8_rows` |
-| list | 72.6%, 72.8% | 99.1% | 224.1, 224.9 | `make test-timing-list` |
-| tree | 8.7%, 8.7% | 100.0% | 77.2, 77.2 | `make test-timing-tree` |
-| hash | 53.6%, 52.3% | 90.6% | 232.3, 182.2 | `make test-timing-hash` |
-| isort | 4.7%, 5.6% | 89.1% | 313.3, 313.4 | `make test-timing-isort` |
-| stride | 36.6%, 36.6% | 67.2% | 236.8, 237.1 | `make test-timing-stride` |
-| cyclic_lists | 67.8%, 67.8% | no prefetches | 79.8, 79.8 | `make test-timing-cyclic_lists` |
-| null_lists | 40.9%, 40.6% | 81.4% | 242.2, 241.4 | `make test-timing-null_lists` |
-| rand_values | 11.3%, 5.5% | 73.3% | 181.5, 167.0 | `make test-timing-rand_values` |
-| index_wrap | 41.6%, 41.7% | 93.4% | 377.0, 377.6 | `make test-timing-index_wrap` |
-| noncanonical | 3.1%, 3.1% | no prefetches | 37.4, 37.4 | `make test-timing-noncanonical` |
-| supervisor | 62.7%, 62.7% | no prefetches | 326.5, 326.5 | `make test-timing-supervisor` |
+| Trace | Covered L1 misses before, after | Late share of covered misses | Useful prefetches after | Requests per 1,000 loads before, after | Make target |
+|---|---|---|---|---|---|
+| spmv | 88.6%, 87.9% | 17.7% | 93.2% | 333.9, 334.2 | `make test-timing-spmv` |
+| spmv8 | 91.6%, 90.8% | 28.4% | 99.7% | 328.4, 328.9 | `make test-timing-spmv8` |
+| colscan | 85.1%, 81.0% | 0.6% | 80.9% | 162.6, 158.8 | `make test-timing-colscan` |
+| spmv8_rows | 90.3%, 91.9% | 24.7% | 99.3% | 324.2, 324.6 | `make test-timing-spmv8_rows` |
+| list | 72.8%, 72.8% | 13.5% | 99.1% | 224.9, 224.9 | `make test-timing-list` |
+| tree | 8.7%, 8.7% | 0.0% | 100.0% | 77.2, 77.2 | `make test-timing-tree` |
+| hash | 52.3%, 52.3% | 1.3% | 90.6% | 182.2, 182.2 | `make test-timing-hash` |
+| isort | 5.6%, 5.6% | 4.3% | 88.9% | 313.4, 313.5 | `make test-timing-isort` |
+| stride | 36.6%, 36.6% | 0.0% | 67.2% | 237.1, 237.1 | `make test-timing-stride` |
+| cyclic_lists | 67.8%, 67.8% | 61.5% | no prefetches | 79.8, 79.8 | `make test-timing-cyclic_lists` |
+| null_lists | 40.6%, 40.8% | 18.2% | 81.6% | 241.4, 242.3 | `make test-timing-null_lists` |
+| rand_values | 5.5%, 5.6% | 91.1% | 73.1% | 167.0, 168.9 | `make test-timing-rand_values` |
+| index_wrap | 41.7%, 41.7% | 17.7% | 93.4% | 377.6, 377.7 | `make test-timing-index_wrap` |
+| noncanonical | 3.1%, 3.1% | 33.2% | no prefetches | 37.4, 37.4 | `make test-timing-noncanonical` |
+| supervisor | 62.7%, 62.7% | 20.4% | no prefetches | 326.5, 326.5 | `make test-timing-supervisor` |
 
 On the cyclic-lists trace the block went from one value read in 25,000 loads
 to value reads of 18 of the 63 node lines of the 64-node list and 338 of the
