@@ -854,19 +854,19 @@ otherwise those of the current ``syn/config.mk``. Its verdict is from
      - not run, for want of time
    * - ``mpf_acc``
      - full
-     - ``7d263b9``
-     - 28,106 (global route)
+     - ``b3ae6a4``
+     - 28,133
      - 0
-     - 3,661.7 (global route)
-     - 40.7% (global route)
-     - at least +596.0 (global route)
-     - at least +23.0 (global route)
-     - at least +596.0 (global route)
-     - at least +23.0 (global route)
-     - not reached, no global route overflow
-     - not reached
-     - 25 min to the end of global route
-     - not run to the end, stopped in iteration 0 of detailed route
+     - 3,664.0
+     - 41.0%
+     - +641.2
+     - +41.9
+     - +1,097.6
+     - +31.8
+     - 0
+     - 0
+     - 3 h 2 min
+     - PASS
 
 Only one layout ran at a time, with four threads, on a machine shared with
 a whole-design synthesis and other jobs (load average about 35 on eight
@@ -891,13 +891,40 @@ them). ``mpf_regs`` passed the same stage. This is a matter of the
 port constraints of a unit run, not of the RTL. The constraints were not
 changed, because no run could show a change today.
 
-``mpf_acc`` was started after ``mpf_req`` stopped and was itself stopped
-at the session's end in iteration 0 of detailed route, after global route
-had finished with no overflow. Its clock tree gave the same kind of
-hold violation at 557 endpoints, the worst -203.3 ps into
-``fb_l1_pf_id_reg[6]``, and the repair closed them with 614 buffers. Its
-slacks in the table are those of global route, the worst over both corners
-with parasitics estimated from the global routes.
+``mpf_acc`` was laid out again by ``make pnr-unit UNIT=acc`` of
+``b3ae6a4`` and passes ``make pnr-check PNR_TOP=mpf_acc``. That commit
+timed the ports against a virtual clock with the insertion latency, and the
+flow propagated that clock after clock tree synthesis, which dropped the
+latency, so the run timed its ports as ``mpf_top`` does (the SDC now adds
+the latency to the port delays, `Constraints`_). Its clock tree has four
+buffer levels and 155 ps of insertion delay at its flops at the fast
+corner. The hold repair found 625 endpoints with negative hold slack, the
+worst -205.1 ps into ``fb_l2_pf_id_reg[3]`` from its input port, and
+closed them with 637 buffers. The detailed route took 1 h 45 min at a
+machine load of 25 to 80 and converged in seven iterations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Iteration
+     - Violations after it
+     - Note
+   * - 0
+     - 4,834
+     -
+   * - 1
+     - 701
+     -
+   * - 2
+     - 411
+     -
+   * - 3
+     - 6
+     -
+   * - 4 to 6
+     - 1, 1, 0
+     - wire length 119,196 um at the end
 
 Three units are above the 40,000-cell limit even at the ``MPF_LAYOUT``
 sizes, because their cells are in datapaths that no table size reaches.
