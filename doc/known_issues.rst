@@ -131,11 +131,12 @@ Design
        recent-line filter and is dropped leaves its need unmet, and no
        consumer prefetch is made on it. ``interface.rst`` still gives that
        drop as the outcome (Order and outcome where requests meet), while
-       the read must get its value for the chase to work. With this rule
-       ``test-top-trace_rand_values`` fails: 4,535 of 9,330 run-ahead read
-       needs are unmet, against 24 before, and they call for 3,890 counted
-       endings where 3,019 are counted. It is kept out of the verdict
-       (``TOP_KNOWN_FAIL``). A probe build (scratch copy, not kept) found
+       the read must get its value for the chase to work. In
+       ``test-top-trace_rand_values`` 2,643 of 9,330 run-ahead read needs are
+       unmet, against 24 before the rule. The test passes only because the
+       unmet needs are matched against the counters in aggregate (2,251
+       endings called for, 3,970 counted, ``DROP_FILTER`` among them), see
+       Completeness with chasing on. A probe build (scratch copy, not kept) found
        every one of the 2,358 value reads dropped as ``DUP`` on a line that
        a stride prefetch had requested about 49 cycles earlier, none on a
        line of another value read or link prefetch. The stride table's

@@ -30,7 +30,7 @@ TOP_DROP := drop_pf_l1 drop_addr drop_xlat_wait drop_link_queue drop_ob_expire d
 TOP_TESTS += $(TOP_DROP)
 
 # failing tests listed in doc/known_issues.rst, run and reported but kept out of the verdict
-TOP_KNOWN_FAIL := trace_rand_values runahead_stride_line
+TOP_KNOWN_FAIL := runahead_stride_line
 TIMING_KNOWN_FAIL := timing_rand_values
 
 TB_VFLAGS := --binary --timing --assert -j $(NPROC) --x-initial unique --x-assign unique \
