@@ -808,8 +808,12 @@ was in the filter window at its op was met, and after is the testbench of
 ``cf5ff7d``. Both ran the command of ``make test-top-<name>`` or
 ``make test-timing-<trace>``. A test that makes no need of a kind shows
 none. The other tests were not run with the new rule. ``trace_rand_values``
-now fails, and ``runahead_stride_line``, which is new, fails with 32 of its
-580 run-ahead read needs unmet (``known_issues.rst``).
+failed on that RTL, and ``runahead_stride_line``, which is new, fails with 32
+of its 580 run-ahead read needs unmet (``known_issues.rst``). With the chase
+followers that resend their reads (``chase.rst``), merged afterward,
+``trace_rand_values`` leaves 2,643 run-ahead read needs unmet and passes,
+because the counters in aggregate cover them (``make test-top`` of
+``1487fc7`` and of this release).
 
 .. list-table::
    :header-rows: 1
