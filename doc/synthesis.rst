@@ -311,6 +311,14 @@ does not depend on the port budgets. Runs marked H used
      - 70
      - 119,446.4
      - ``a5cd2a9``
+   * - ``mpf_top`` (H)
+     - +144
+     - 0
+     - +144
+     - 812,178
+     - 70
+     - 119,383.7
+     - ``6e60092``
 
 The ``mpf_regs`` figures are for 40 counters, before counters 40 to 44 were
 added. The first ``mpf_top`` row is of the design before the stride, chase,
@@ -359,6 +367,73 @@ buffer), and the whole design has not been synthesized since.
    * - +88 (13 endpoints)
      - ``r_hash_reg[1]`` to ``u_ob.prod_hash_reg[1]``, bits 0 to 12
 
+The fourth ``mpf_top`` row is of ``6e60092``, which carries the registered
+expiry count of ``4b748b3``. It has no failing path. The worst endpoint is
++144 ps, on two paths: from the chase engine's slot flags
+(``sum_slot_valid_reg``) into the chase report's counter increments
+(``m_cnt_inc``), and from the record hash (``r_hash_reg``) through the
+observation buffer's write decision into its age order (``older_reg``). The
+expiry count, which failed at ``a5cd2a9``, is not among the 20 worst. Its
+Yosys step took 3 hours 3 minutes at a machine load of 25 to 80 (ABC 4,277
+seconds of it), and the whole target 3 hours 10 minutes with a peak of
+3.5 GB of memory. The RTL of this release differs from ``6e60092`` in the
+observation buffer, the link update and beta stages and the chase entry,
+engine and walk logic, which were timed in unit runs only
+(`Unit runs of this release`_).
+
+.. list-table:: 20 worst endpoints of ``make synth`` at ``6e60092``
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Slack (ps)
+     - Start and end
+   * - +144, +152
+     - ``u_chase.u_engine.sum_slot_valid_reg[2]`` to
+       ``u_chase.u_report.m_cnt_inc[133]``, ``[128]``
+   * - +144 to +153 (18 endpoints)
+     - ``u_link.r_hash_reg[1]`` to ``u_link.u_ob`` registers (``older_reg``,
+       ``valid_reg[9]``, ``seq_reg``, ``cons_hash_reg``)
+
+Unit runs of this release
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The modules changed after ``6e60092`` were synthesized alone with
+``make synth-unit`` before and after the change, at the slow corner before
+placement. The cell counts are the flow's, after mapping.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 28 28
+
+   * - Run
+     - Change
+     - Before (cells, worst, register to register)
+     - After (cells, worst, register to register)
+   * - ``make synth-unit UNIT=link_ob``
+     - awaited flag, one rank per entry, age order per pair
+     - 32,469, +218 ps, +1,126 ps
+     - 29,955, +198 ps, +1,135 ps
+   * - ``make synth-unit UNIT=link_update``
+     - beta compare on 48 bits under the range flag
+     - 30,998, +331 ps
+     - 24,370, +263 ps
+   * - ``make synth-unit UNIT=link_bank`` (``LAYOUT=1``)
+     - the two above inside the bank
+     - 67,472, +57 ps, +362 ps
+     - 61,668, +192 ps, +458 ps
+   * - ``make synth-unit UNIT=chase`` (``LAYOUT=1``)
+     - chase engine pair compares, follower's leader from one-bit vectors
+     - 104,141, +477 ps, +566 ps
+     - 106,552, +478 ps, +517 ps
+
+The link compare-and-update loop in the bank run went from +1,052 ps to
++1,115 ps. The chase run's cell count rose although the generic count of
+its logic fell by 1,567 cells (Yosys without ABC), and unchanged chase
+submodules moved by up to 2,800 cells between runs, so the flow's count
+does not settle a change of that size. The engine alone went from 9,546 to
+8,863 cells. The walk check rewrite (``mpf_chase_walk``, 25,070 to 21,118
+generic cells) and the follower change were not synthesized alone.
+
 Named paths
 ~~~~~~~~~~~
 
@@ -371,19 +446,19 @@ Named paths
    * - Path
      - Start and end
      - Unit run
-     - ``mpf_top`` run (``b029f6b``, ``a5cd2a9``)
+     - ``mpf_top`` run (``b029f6b``, ``a5cd2a9``, ``6e60092``)
    * - Link compare-and-update loop
      - From the bank's write-back register (``wb_entry_reg``) through the
        forward multiplexer, slot match, slot choice, beta compare and ``Q``
        update, back into ``wb_entry_reg``
      - +1,166 (``61dec99``)
-     - +1,137, +958
+     - +1,137, +958, +1,002
    * - Dep lane bypass
      - From the dependence table (``dt_chain0_reg``, ``dt_chain1_reg``) and
        the lane fields of the input register, through the producer search
        across lanes and the selection network, into the table
      - +834 (``837e6a9``)
-     - +827, +859
+     - +827, +859, +835
 
 No unit run has a failing register-to-register path. The second link stage,
 which two restructurings had brought only to -81 ps, closes at +368 ps since
