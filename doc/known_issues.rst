@@ -168,15 +168,17 @@ Design
        they call for 4,769 counted endings where 3,614 are counted
        (``make test-timing-rand_values``). The test was already kept out of
        the verdict for its floors (``TIMING_KNOWN_FAIL``).
-   * - ``colscan`` replay fell with this release
+   * - ``colscan`` replay fell with the chase follower fix
      - In the memory-timing replay ``colscan`` covers 81.0% of demand L1
        misses (floor 80.1%) against 85.1% at the previous release, with
        80.9% useful against 82.7% (``make test-timing-colscan``). The
        misses covered by stride prefetches fell from 2,454 to 1,883 and
        those covered by run-ahead consumer prefetches rose from 2,414 to
-       2,801. The release's changes that can move it are the observation
-       purge at a tag miss, the chase followers that resend their reads and
-       the walk-check rewrite. Which of them moved it has not been traced.
+       2,801. A build of ``1487fc7`` with the follower change reverted
+       (scratch copy, not kept) gives 85.1% and 82.7% again, so the
+       followers that resend their reads instead of ending uncounted cause
+       it. How the resent reads take stride coverage away (value reads go
+       first through ``mpf_xlat``) has not been traced.
    * - Dense stride kernel in the memory-timing replay
      - ``make test-timing-stride`` covers 36.6% of demand L1 misses before
        and after the short-stride rule. A probe run (scratch copy, not

@@ -154,12 +154,11 @@ set a margin below a release's figure (`doc/verification.rst`, Replay
 floors). The floors are this project's regression floors, not targets of
 the requirements or the specification. Before is the previous release
 (`6e60092`), after is this one (`make test` of `1487fc7`, whose later
-commits change no behaviour at the ports). colscan fell by 4.1 points with
-this release's changes (the observation purge at a tag miss, the chase
-followers that resend their reads and the walk-check rewrite), and its
-stride share fell from 2,454 to 1,883 covered misses while run-ahead rose
-from 2,414 to 2,801. Which change moved it has not been traced
-(`doc/known_issues.rst`). `rand_values` stays below its floor, because the
+commits change no behaviour at the ports, as `make test` of the release
+shows with the same figures). colscan fell by 4.1 points with the chase
+followers that resend their reads: its stride share fell from 2,454 to
+1,883 covered misses while run-ahead rose from 2,414 to 2,801, and a build
+without that change gives 85.1% again (`doc/known_issues.rst`). `rand_values` stays below its floor, because the
 run-ahead reads of its lines are dropped at the filter after stride
 prefetches of the same lines, and is a known failure.
 
