@@ -11,11 +11,14 @@ value reads to the L2 through its own micro-TLB and recent-line filter. The
 RTL is Verilog-2005 on one clock, aimed at 400 MHz on ASAP7.
 
 This is version 1.0. Every feature below is built and tested at the top
-level, and no data corruption or hang is known. It misses three sign-off
-items, each recorded in `doc/known_issues.rst` with its best figure: 400 MHz
-by 264 ps before placement on a path registered after that run, a layout of
-every unit (one of eight passes), and zero training drops on one kernel,
-where 8 observations expire in its first cycles.
+level, and no data corruption or hang is known. It misses two sign-off
+items, each recorded in `doc/known_issues.rst`: a layout of every module
+(two of the layout runs pass), and a whole-design timing run of this
+release's RTL (the run of the previous landing's RTL has no failing path, and
+the modules changed since were timed alone). Run-ahead value reads are still
+dropped at the recent-line filter when a stride prefetch requested their
+line first, so those chains lose their consumer prefetches (known failure
+`runahead_stride_line`).
 
 ```
  retire (4 lanes, valid-only)
@@ -98,7 +101,7 @@ make lint elab test coverage formal mutants
 | `make formal` | SymbiYosys proofs of the queues, the recent-line filter, the read table and the chain tracker, and their SVA run in Verilator |
 | `make mutants` | Deliberate one-line RTL faults (test bugs applied to copies) run against their tests |
 | `make synth`, `make synth-unit UNIT=<unit>` | Synthesis with the module hierarchy kept and slow-corner timing on ASAP7 (outside CI, about two hours for `mpf_top`) |
-| `make pnr` | The stock OpenROAD flow on each of the eight units in turn, because the whole block is far above the 40,000 cells a layout run can take: `xlat`, `acc` and `regs` at full size, and `dep`, `stride`, `link`, `chase` and `req` at the reduced sizes of `MPF_LAYOUT` (`doc/synthesis.rst`, Layout), then `make pnr-check` on each (outside CI) |
+| `make pnr` | The stock OpenROAD flow on each layout run in turn, at most about 50,000 cells a run: the units `acc`, `xlat`, `req`, `stride`, `dep` and `regs`, and `mpf_link` and `mpf_chase` as their submodules, at full size or at the reduced sizes of `MPF_LAYOUT` (`doc/synthesis.rst`, Layout), then `make pnr-check` on each (outside CI) |
 | `make pnr-unit UNIT=<unit>`, `make pnr-synth UNIT=<unit>`, `make pnr-check PNR_TOP=mpf_<unit>` | Layout of one unit at its size (`PNR_SIZE=full` or `reduced` overrides), the cell count of its synthesis step alone, and the figures and verdict of its last layout |
 | `make gls-synth`, `make gls-test`, `make gls-reset` | Reduced-size netlist, top-level tests on it in Verilator, and reset from X in Icarus (outside CI, `doc/verification.rst`) |
 
@@ -135,8 +138,8 @@ cycle, in the back-to-back replay unless the memory-timing replay is named.
 | Cover points of the test plan | every point hit | 25 of 25 hit | `make coverage` |
 | Formal proofs | pass, bounded depth stated | 10 proofs pass: link queue, both xlat queues, read-table safety, chase lifetime steps and chase engine bounds unbounded; filter at depths 6 and 140, read-table progress and chase entry ownership at depth 8; and their SVA run in Verilator | `make formal` |
 | Mutants | every drawn fault killed, at most two waived | of 46 rows, 31 live: m44 and m45 (drawn after the RTL splits, 16 of the live rows in control logic) killed, 26 more drawn rows killed in the last full run before the splits and not rerun since, 1 proved equivalent with eqy, 2 waived with their reasons (m46 with its eqy run unfinished); 15 removed because their line is gone or they do not build | `make mutants` |
-| Timing at 400 MHz, slow corner, before placement, full size | no negative slack | worst -264 ps, TNS -1,120 ps, 814,596 cells, 70 macros, 119,446.4 um2 at `a5cd2a9`; the second link stage (+81 ps) and the direct path into `mpf_xlat` now pass, and the five failing endpoints are the observation-buffer expiry count of `mpf_link`, registered at `4b748b3` after that run (unit run of the buffer +218 ps, whole design not rerun, known issue) | `make synth` |
-| Layout at 2.5 ns, WC and BC, unit by unit | routed, no DRC, no negative slack | `mpf_regs` at full size passes: no unrouted net, no violation, WC setup +1,100.9 ps and hold +32.8 ps, BC setup +1,404.6 ps and hold +27.2 ps. `mpf_link` (139,362 cells), `mpf_chase` (108,632) and `mpf_dep` (48,279) are above the 40,000-cell limit even at the reduced sizes, `mpf_req` stopped in clock tree synthesis on hold from its input ports (-209.0 ps after 6,497 buffers), `mpf_acc` was stopped in detailed route after a global route with no overflow, +596.0 ps setup and +23.0 ps hold, and `mpf_stride` and `mpf_xlat` were not laid out for want of time (known issues) | `make pnr-unit UNIT=<unit>`, `make pnr-synth UNIT=<unit>` |
+| Timing at 400 MHz, slow corner, before placement, full size | no negative slack | worst +144 ps, TNS 0, 812,178 cells, 70 macros, 119,383.7 um2 at `6e60092`, the RTL of the previous landing. The observation buffer, the link update stage and the chase logic changed since were timed alone: `link_ob` +198 ps, `link_bank` +192 ps, `link_update` +263 ps, `chase` +478 ps (`doc/synthesis.rst`, Unit runs of this release) | `make synth`, `make synth-unit UNIT=<module>` |
+| Layout at 2.5 ns, WC and BC, in runs of at most about 50,000 cells | routed, no DRC, no negative slack | `mpf_regs` and `mpf_acc` at full size pass (`mpf_acc`: 28,133 cells, no unrouted net, no violation, WC setup +641.2 ps and hold +41.9 ps, BC setup +1,097.6 ps and hold +31.8 ps). `mpf_req` is being laid out again with the unit port latency, and `mpf_xlat`, `mpf_stride`, `mpf_dep` and the link and chase submodule runs have not been laid out; `mpf_link`, `mpf_chase` and `mpf_top` themselves are in no run (known issues) | `make pnr-unit UNIT=<run>`, `make pnr-check PNR_TOP=mpf_<run>` |
 | Netlist simulation | one top-level test, known control outputs after reset from X | 13 top-level tests pass on the reduced-size netlist in Verilator; all six control outputs known and at their reset levels in Icarus | `make gls-test`, `make gls-reset` |
 
 The memory-timing replay (`doc/verification.rst`) retires each load only
