@@ -16,58 +16,54 @@ Sign-off
 
    * - Item
      - Reason
-   * - Whole design misses 400 MHz by 264 ps
-     - ``make synth`` of ``a5cd2a9`` (814,596 cells, 70 macros,
-       119,446.4 um2) has a worst slack of -264 ps and a TNS of -1,120 ps at
-       the slow corner before placement (``synthesis.rst``). The five failing
-       endpoints are the bits of the observation-buffer expiry count
-       (``u_link.r_hash_reg`` to ``u_link.u_cnt_expire.inc_reg``), a path that
-       came in with the per-instance limit of the buffer merged into that
-       commit. ``4b748b3`` registers the expired and freed entries before
-       they are summed, and ``make synth-unit UNIT=link_ob`` of that commit
-       has a worst slack of +218 ps, but the whole design has not been
-       synthesized since. The second link stage (+81 ps into
-       ``s3_purge_reg``) and the direct candidate path into ``mpf_xlat``,
-       which failed at ``b029f6b``, pass in this run.
+   * - Whole-design timing of this release's RTL not run
+     - ``make synth`` of ``6e60092``, the RTL of the previous landing, has
+       no failing path at the slow corner before placement (worst +144 ps,
+       TNS 0, 812,178 cells, 70 macros, ``synthesis.rst``). The observation
+       buffer, the link update and beta stages and the chase entry, engine
+       and walk logic changed after it and were timed in unit runs only
+       (``make synth-unit``, all positive). The whole design takes about
+       three hours to synthesize, so ``make synth`` of this release's RTL
+       was not run.
    * - Flattened synthesis does not finish
      - ``mpf_dep``, ``mpf_link``, ``mpf_req`` and ``mpf_top`` finish
        technology mapping only with the module hierarchy kept
        (``SYNTH_HIERARCHICAL`` in ``syn/config.mk``), and ``mpf_top`` takes
        about two hours to synthesize that way.
-   * - Block laid out by units
-     - ``make pnr`` lays out the eight units one at a time, five of them at
-       the ``MPF_LAYOUT`` sizes, because the whole block is far above the
-       40,000 cells a layout run can take. The unit ports are timed with the
-       port delays of the block, so no run times the interfaces between
-       units as they are integrated, and no layout of ``mpf_top`` exists.
-   * - Units above the layout cell limit
-     - At the ``MPF_LAYOUT`` sizes ``mpf_link`` synthesizes to 139,362
-       cells and 30 macros, ``mpf_chase`` to 108,632 and ``mpf_dep`` to
-       48,279 (``make pnr-synth``). Their cells are in the link entry
-       datapath, the observation buffer and the op queues, in the chase
-       entry logic and in the dependence table, which no table size
-       reduces. None of them was laid out, so macro placement, halos, the
-       macro power grid and macro pin access have not been laid out on
-       any unit (``synthesis.rst``, Layout results).
-   * - Unit layouts not finished
-     - Only ``mpf_regs`` has a finished layout, and it passes
-       ``make pnr-check`` (``synthesis.rst``, Layout results).
-       ``mpf_stride``, ``mpf_xlat`` and ``mpf_acc`` fit the cell limit but
-       were not laid out to the end, for want of time on a shared machine.
-       ``mpf_acc`` was stopped in detailed route after a global route with
-       no overflow, +596.0 ps setup and +23.0 ps hold.
+   * - Block laid out in runs
+     - ``make pnr`` lays out the block in runs of at most about 50,000
+       cells, six units whole and ``mpf_link`` and ``mpf_chase`` as their
+       submodules, because the whole block is far above what a layout run
+       can take here. The ports of a run are timed with the port delays of
+       the block moved by the clock latency of ``PNR_IO_LATENCY``, so no run
+       times the interfaces between units as they are integrated, and no
+       layout of ``mpf_top`` exists.
+   * - Modules in no layout run
+     - ``mpf_link``, ``mpf_chase`` and ``mpf_top`` are in no layout run.
+       The two units are above the limit even at the ``MPF_LAYOUT`` sizes
+       (139,362 and 108,632 cells), so ``make pnr`` lays out their
+       submodules, and ``mpf_chase`` keeps its entry state and its payload
+       arrays (35,972 cells in flops at 16 entries) in the unit itself. It
+       needs a layout size of its own or the flow's hierarchical build
+       (``BLOCKS``), and neither is set up.
+   * - Layout runs not finished
+     - ``mpf_regs`` and ``mpf_acc`` have finished layouts and pass
+       ``make pnr-check`` (``synthesis.rst``, Layout results). ``mpf_req``
+       was started again with the port latency at the end of a session and
+       had not reached clock tree synthesis. ``mpf_xlat``, ``mpf_stride``,
+       ``mpf_dep`` and the runs of the link and chase submodules have not
+       been laid out, for want of time: one layout took three hours on the
+       shared machine.
    * - Hold at the inputs of ``mpf_req`` after clock tree synthesis
      - ``make pnr-unit UNIT=req`` stopped in clock tree synthesis. 4,987
        endpoints had negative hold slack once the clock tree was built,
        the worst -260.8 ps from ``s_lread_word[1]`` into
        ``local_word_reg[1]``, and 6,497 hold buffers left -209.0 ps
        (``s_xreq_word[0]`` into ``join_word_reg[0]``) when the flow's
-       buffer limit was reached. These ports reach a flop through only
-       their input buffer, and the 50 ps minimum input delay of the SDC
-       does not cover the unit's clock insertion delay, because the
-       launching flop is given no clock latency. The port constraints of
-       a unit run need that latency, or the unit needs registered inputs,
-       before ``mpf_req`` can be laid out.
+       buffer limit was reached. The launching flop was given no clock
+       latency. The layout targets now add 150 ps of clock latency to the
+       port delays of a run (``synthesis.rst``, Constraints), and
+       ``mpf_req`` has not yet been laid out with it.
    * - Detailed route of ``mpf_xlat``
      - An earlier full-size run passed global route with no overflow,
        +29.4 ps setup and +22.6 ps hold, then was stopped in its third
