@@ -26,10 +26,10 @@ Flow
        without ``mpf_``). The report goes to
        ``build/syn/mpf_<unit>_timing.txt``.
    * - ``make pnr``
-     - Lays out the eight units of ``mpf_top`` one after another, each at its
-       size in `Layout`_, through route and the flow's final report, then
-       runs ``make pnr-check`` on each. A unit whose layout fails does not
-       stop the others, and the target fails at the end.
+     - Lays out the runs of `Layout`_ one after another, each at its size,
+       through route and the flow's final report, then runs
+       ``make pnr-check`` on each. A run whose layout fails does not stop
+       the others, and the target fails at the end.
    * - ``make pnr-unit UNIT=<unit>``
      - Lays out one unit at its size in `Layout`_, or at the size given by
        ``PNR_SIZE=full`` or ``PNR_SIZE=reduced``, then runs
@@ -1082,15 +1082,17 @@ next ``mpf_xlat`` run will show where its violations sit. No setting in
 Not run
 -------
 
-* ``make synth`` on the RTL after ``b029f6b``, which adds the link drain
-  across a context switch and the chase walk check.
-* A layout of ``mpf_top`` as a whole, at any size.
-* ``make pnr-unit`` for ``mpf_link``, ``mpf_chase`` and ``mpf_dep``, which
-  are above the cell limit at the ``MPF_LAYOUT`` sizes, and for
-  ``mpf_stride`` and ``mpf_xlat``, for want of time. ``mpf_acc`` was
-  stopped in detailed route and ``mpf_req`` failed in clock tree synthesis
-  (`Layout results`_).
-* ``make pnr`` as one target. Its units were run one at a time with
+* ``make synth`` of this release's RTL. The last whole-design run is of
+  ``6e60092`` (`Results`_), and the modules changed after it were
+  synthesized alone (`Unit runs of this release`_).
+* A layout of ``mpf_top`` as a whole, at any size, and of ``mpf_link`` and
+  ``mpf_chase`` as units (`Layout`_).
+* ``make pnr-unit`` for ``mpf_xlat``, ``mpf_stride``, ``mpf_dep`` and the
+  link and chase submodule runs, for want of time. ``mpf_req`` was started
+  again with the port latency and had not reached clock tree synthesis when
+  the session ended, so the cause of its earlier hold failure is removed in
+  the constraints but not yet shown by a run.
+* ``make pnr`` as one target. Its runs were made one at a time with
   ``make pnr-unit``, which runs the same steps.
 * Simulation of a routed netlist. The synthesized netlist at the reduced
   sizes is simulated by ``make gls-test`` and ``make gls-reset``
