@@ -294,6 +294,19 @@ module tb_ob;
   localparam logic [HW-1:0] R = 16'h0306;
   localparam logic [HW-1:0] T = 16'h0408;
 
+  // two entries of P, one op pushed before a switch and one in its cycle
+  task automatic two_ops_across_switch();
+    reset_unit();
+    fill(P, 10'd7, 2, 16'h200);
+    look_hash[0+:HW] = P;
+    look_queued[0]   = 1'b1;
+    step();
+    look_hash[HW+:HW] = P;
+    look_queued[1] = 1'b1;
+    ctx_switch = 1'b1;
+    step();
+  endtask
+
   // lanes 0 and 1 both observe P's instance, which holds three entries
   task automatic case_two_lanes();
     obs_t a;
@@ -478,15 +491,7 @@ module tb_ob;
     finish_case("switch_give_way");
 
     // two ops wait across a switch, and a second switch frees the stale entries
-    reset_unit();
-    fill(P, 10'd7, 2, 16'h200);
-    look_hash[0+:HW] = P;
-    look_queued[0]   = 1'b1;
-    step();
-    look_hash[HW+:HW] = P;
-    look_queued[1] = 1'b1;
-    ctx_switch = 1'b1;
-    step();
+    two_ops_across_switch();
     for (int i = 0; i < N; i++)
       if (dut.valid_reg[i] && !dut.awaited_reg[i])
         fail($sformatf("entry %0d not awaited after two pushes", i));
@@ -506,15 +511,7 @@ module tb_ob;
 
     // the first op of the old generation frees the stale entries it sees, so
     // nothing is left for the second op or for the next switch
-    reset_unit();
-    fill(P, 10'd7, 2, 16'h200);
-    look_hash[0+:HW] = P;
-    look_queued[0]   = 1'b1;
-    step();
-    look_hash[HW+:HW] = P;
-    look_queued[1] = 1'b1;
-    ctx_switch = 1'b1;
-    step();
+    two_ops_across_switch();
     op(0, P, 1'b1, 1'b0);
     step();
     if (dut.valid_reg != '0) fail("op of the old generation leaves its stale entries");
