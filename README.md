@@ -110,7 +110,9 @@ and top-level targets at the same time. `make mutants` runs one row per core
 (`MUTANT_JOBS` sets another count). Every Verilator build compiles through
 ccache when it is installed, with the cache in `build/ccache/`, so the mutant
 copies reuse the objects they share with the unit builds. `OBJCACHE=` on the
-make command line turns the cache off.
+make command line turns the cache off. On a clean clone with an empty home
+folder, `bash .ci/run` took 31 min 46 s on an 8-core build machine that was
+also running a synthesis and a layout.
 
 The kernels are built with `gcc-riscv64-unknown-elf`. Spike is not packaged
 on the build machines, so the nearest served package, qemu-user's
@@ -137,7 +139,7 @@ cycle, in the back-to-back replay unless the memory-timing replay is named.
 | RTL line and branch coverage | 90% | 99.1% | `make coverage` |
 | Cover points of the test plan | every point hit | 25 of 25 hit | `make coverage` |
 | Formal proofs | pass, bounded depth stated | 10 proofs pass: link queue, both xlat queues, read-table safety, chase lifetime steps and chase engine bounds unbounded; filter at depths 6 and 140, read-table progress and chase entry ownership at depth 8; and their SVA run in Verilator | `make formal` |
-| Mutants | every drawn fault killed, at most two waived | of 46 rows, 31 live: m44 and m45 (drawn after the RTL splits, 16 of the live rows in control logic) killed, 26 more drawn rows killed in the last full run before the splits and not rerun since, 1 proved equivalent with eqy, 2 waived with their reasons (m46 with its eqy run unfinished); 15 removed because their line is gone or they do not build | `make mutants` |
+| Mutants | every drawn fault killed, at most two waived | of 46 rows, 31 live (16 in control logic): all 28 that run are killed in one run of `make mutants` of this release, 1 is proved equivalent with eqy and 2 are waived with their reasons (m46 with its eqy run unfinished); 15 were removed because their line is gone or they do not build | `make mutants` |
 | Timing at 400 MHz, slow corner, before placement, full size | no negative slack | worst +144 ps, TNS 0, 812,178 cells, 70 macros, 119,383.7 um2 at `6e60092`, the RTL of the previous landing. The observation buffer, the link update stage and the chase logic changed since were timed alone: `link_ob` +198 ps, `link_bank` +192 ps, `link_update` +263 ps, `chase` +478 ps (`doc/synthesis.rst`, Unit runs of this release) | `make synth`, `make synth-unit UNIT=<module>` |
 | Layout at 2.5 ns, WC and BC, in runs of at most about 50,000 cells | routed, no DRC, no negative slack | `mpf_regs` and `mpf_acc` at full size pass (`mpf_acc`: 28,133 cells, no unrouted net, no violation, WC setup +641.2 ps and hold +41.9 ps, BC setup +1,097.6 ps and hold +31.8 ps). `mpf_req` was started again with the unit port latency and had not reached clock tree synthesis when the session ended. `mpf_xlat`, `mpf_stride`, `mpf_dep` and the link and chase submodule runs have not been laid out, and `mpf_link`, `mpf_chase` and `mpf_top` themselves are in no run (known issues) | `make pnr-unit UNIT=<run>`, `make pnr-check PNR_TOP=mpf_<run>` |
 | Netlist simulation | one top-level test, known control outputs after reset from X | 13 top-level tests pass on the reduced-size netlist in Verilator; all six control outputs known and at their reset levels in Icarus | `make gls-test`, `make gls-reset` |
