@@ -50,7 +50,7 @@ Sign-off
      - ``mpf_regs`` and ``mpf_acc`` have finished layouts and pass
        ``make pnr-check`` (``synthesis.rst``, Layout results). ``mpf_req``
        was started again with the port latency at the end of a session and
-       had not reached clock tree synthesis. ``mpf_xlat``, ``mpf_stride``,
+       was in global route when it ended. ``mpf_xlat``, ``mpf_stride``,
        ``mpf_dep`` and the runs of the link and chase submodules have not
        been laid out, for want of time: one layout took three hours on the
        shared machine.
@@ -62,8 +62,11 @@ Sign-off
        (``s_xreq_word[0]`` into ``join_word_reg[0]``) when the flow's
        buffer limit was reached. The launching flop was given no clock
        latency. The layout targets now add 150 ps of clock latency to the
-       port delays of a run (``synthesis.rst``, Constraints), and
-       ``mpf_req`` has not yet been laid out with it.
+       port delays of a run (``synthesis.rst``, Constraints). Laid out
+       again with it, ``mpf_req`` passed clock tree synthesis: 2,143
+       endpoints had negative hold slack, the worst -72.1 ps into
+       ``join_gen_reg[1]``, and 1,546 buffers closed them. The run was in
+       global route when the session ended, so its layout is not finished.
    * - Detailed route of ``mpf_xlat``
      - An earlier full-size run passed global route with no overflow,
        +29.4 ps setup and +22.6 ps hold, then was stopped in its third
