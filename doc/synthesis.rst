@@ -1092,9 +1092,8 @@ Not run
   again with the port latency (``make pnr-unit UNIT=req`` of ``eb58ac3``)
   and was in global route when the session ended. Its clock tree has five
   buffer levels, and the hold repair after it found 2,143 endpoints with
-  negative hold slack, the worst -72.1 ps into ``join_gen_reg[1]`` from
-  ``m_l2_rsp_*`` and ``s_xreq_*`` inputs, and closed them with 1,546
-  buffers, where the run without the latency stopped at -209.0 ps after
+  negative hold slack, the worst -72.1 ps into ``join_gen_reg[1]``, and
+  closed them with 1,546 buffers, where the run without the latency stopped at -209.0 ps after
   6,497.
 * ``make pnr`` as one target. Its runs were made one at a time with
   ``make pnr-unit``, which runs the same steps.
