@@ -50,7 +50,7 @@ Sign-off
      - ``mpf_regs`` and ``mpf_acc`` have finished layouts and pass
        ``make pnr-check`` (``synthesis.rst``, Layout results). ``mpf_req``
        was started again with the port latency at the end of a session and
-       was in global route when it ended. ``mpf_xlat``, ``mpf_stride``,
+       was stopped in global route at its end. ``mpf_xlat``, ``mpf_stride``,
        ``mpf_dep`` and the runs of the link and chase submodules have not
        been laid out, for want of time: one layout took three hours on the
        shared machine.
@@ -65,8 +65,9 @@ Sign-off
        port delays of a run (``synthesis.rst``, Constraints). Laid out
        again with it, ``mpf_req`` passed clock tree synthesis: 2,143
        endpoints had negative hold slack, the worst -72.1 ps into
-       ``join_gen_reg[1]``, and 1,546 buffers closed them. The run was in
-       global route when the session ended, so its layout is not finished.
+       ``join_gen_reg[1]``, and 1,546 buffers closed them. The run was
+       stopped in global route at the end of the session, so its layout is
+       not finished.
    * - Detailed route of ``mpf_xlat``
      - An earlier full-size run passed global route with no overflow,
        +29.4 ps setup and +22.6 ps hold, then was stopped in its third

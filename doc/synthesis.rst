@@ -1090,7 +1090,7 @@ Not run
 * ``make pnr-unit`` for ``mpf_xlat``, ``mpf_stride``, ``mpf_dep`` and the
   link and chase submodule runs, for want of time. ``mpf_req`` was started
   again with the port latency (``make pnr-unit UNIT=req`` of ``eb58ac3``)
-  and was in global route when the session ended. Its clock tree has five
+  and was stopped in global route at the end of the session. Its clock tree has five
   buffer levels, and the hold repair after it found 2,143 endpoints with
   negative hold slack, the worst -72.1 ps into ``join_gen_reg[1]``, and
   closed them with 1,546 buffers, where the run without the latency stopped at -209.0 ps after

@@ -141,7 +141,7 @@ cycle, in the back-to-back replay unless the memory-timing replay is named.
 | Formal proofs | pass, bounded depth stated | 10 proofs pass: link queue, both xlat queues, read-table safety, chase lifetime steps and chase engine bounds unbounded; filter at depths 6 and 140, read-table progress and chase entry ownership at depth 8; and their SVA run in Verilator | `make formal` |
 | Mutants | every drawn fault killed, at most two waived | of 46 rows, 31 live (16 in control logic): all 28 that run are killed in one run of `make mutants` of this release, 1 is proved equivalent with eqy and 2 are waived with their reasons (m46 with its eqy run unfinished); 15 were removed because their line is gone or they do not build | `make mutants` |
 | Timing at 400 MHz, slow corner, before placement, full size | no negative slack | worst +144 ps, TNS 0, 812,178 cells, 70 macros, 119,383.7 um2 at `6e60092`, the RTL of the previous landing. The observation buffer, the link update stage and the chase logic changed since were timed alone: `link_ob` +198 ps, `link_bank` +192 ps, `link_update` +263 ps, `chase` +478 ps (`doc/synthesis.rst`, Unit runs of this release) | `make synth`, `make synth-unit UNIT=<module>` |
-| Layout at 2.5 ns, WC and BC, in runs of at most about 50,000 cells | routed, no DRC, no negative slack | `mpf_regs` and `mpf_acc` at full size pass (`mpf_acc`: 28,133 cells, no unrouted net, no violation, WC setup +641.2 ps and hold +41.9 ps, BC setup +1,097.6 ps and hold +31.8 ps). `mpf_req`, laid out again with the unit port latency, passed clock tree synthesis (worst hold -72.1 ps closed with 1,546 buffers, where the earlier run stopped at -209.0 ps after 6,497) and was in global route when the session ended. `mpf_xlat`, `mpf_stride`, `mpf_dep` and the link and chase submodule runs have not been laid out, and `mpf_link`, `mpf_chase` and `mpf_top` themselves are in no run (known issues) | `make pnr-unit UNIT=<run>`, `make pnr-check PNR_TOP=mpf_<run>` |
+| Layout at 2.5 ns, WC and BC, in runs of at most about 50,000 cells | routed, no DRC, no negative slack | `mpf_regs` and `mpf_acc` at full size pass (`mpf_acc`: 28,133 cells, no unrouted net, no violation, WC setup +641.2 ps and hold +41.9 ps, BC setup +1,097.6 ps and hold +31.8 ps). `mpf_req`, laid out again with the unit port latency, passed clock tree synthesis (worst hold -72.1 ps closed with 1,546 buffers, where the earlier run stopped at -209.0 ps after 6,497) and was stopped in global route at the end of the session. `mpf_xlat`, `mpf_stride`, `mpf_dep` and the link and chase submodule runs have not been laid out, and `mpf_link`, `mpf_chase` and `mpf_top` themselves are in no run (known issues) | `make pnr-unit UNIT=<run>`, `make pnr-check PNR_TOP=mpf_<run>` |
 | Netlist simulation | one top-level test, known control outputs after reset from X | 13 top-level tests pass on the reduced-size netlist in Verilator; all six control outputs known and at their reset levels in Icarus | `make gls-test`, `make gls-reset` |
 
 The memory-timing replay (`doc/verification.rst`) retires each load only
