@@ -142,6 +142,15 @@ module mpf_chase (
   reg [ENTRIES-1:0] is_pending;
   reg [ENTRIES-1:0] expire;
 
+  // a read of the entry is still to come or outstanding
+  function automatic read_pending;
+    input [STATE_W-1:0] state;
+    begin
+      read_pending = (state == ST_ISSUE) | (state == ST_SENDING) | (state == ST_FOLLOW) |
+          (state == ST_LOCAL) | (state == ST_WAIT);
+    end
+  endfunction
+
   always @(*) begin : p_is_free
     integer i;
 
@@ -150,8 +159,7 @@ module mpf_chase (
       is_wait[i] = state_reg[i] == ST_WAIT;
       is_ready[i] = state_reg[i] == ST_READY;
       is_park[i] = state_reg[i] == ST_PARK;
-      is_pending[i] = (state_reg[i] == ST_ISSUE) | (state_reg[i] == ST_SENDING) |
-          (state_reg[i] == ST_FOLLOW) | (state_reg[i] == ST_LOCAL) | (state_reg[i] == ST_WAIT);
+      is_pending[i] = read_pending(state_reg[i]);
       is_timed[i] = ~is_free[i] & (state_reg[i] != ST_SENDING) & (state_reg[i] != ST_BUSY);
       hops_entry[i] = hops[i*`MPF_HOP_W+:`MPF_HOP_W];
     end
@@ -562,6 +570,7 @@ module mpf_chase (
 
   // A follower whose leader left WAIT without its word sends its own read, because a local read
   // would find no line and end the chain uncounted. The resent read skips the walk and HOPS.
+  reg [ENTRIES-1:0] follow_leave;
   reg [ENTRIES-1:0] follow_local;
   reg [ENTRIES-1:0] follow_resend;
   reg [ENTRIES-1:0] is_read_next;
@@ -570,12 +579,10 @@ module mpf_chase (
     integer i;
 
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      is_read_next[i] = (state_next[i] == ST_ISSUE) | (state_next[i] == ST_SENDING) |
-          (state_next[i] == ST_FOLLOW) | (state_next[i] == ST_LOCAL) | (state_next[i] == ST_WAIT);
-      follow_local[i] = (state_reg[i] == ST_FOLLOW) & ~expire[i] & ~is_wait[leader_reg[i]] &
-          is_ready[leader_reg[i]];
-      follow_resend[i] = (state_reg[i] == ST_FOLLOW) & ~expire[i] & ~is_wait[leader_reg[i]] &
-          ~is_ready[leader_reg[i]];
+      is_read_next[i]  = read_pending(state_next[i]);
+      follow_leave[i]  = (state_reg[i] == ST_FOLLOW) & ~expire[i] & ~is_wait[leader_reg[i]];
+      follow_local[i]  = follow_leave[i] & is_ready[leader_reg[i]];
+      follow_resend[i] = follow_leave[i] & ~is_ready[leader_reg[i]];
     end
   end
 
