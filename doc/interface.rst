@@ -20,8 +20,19 @@ Clock and reset
 
 The block has one clock, ``clk``, which is the core clock (400 MHz target).
 ``rst_n`` is a synchronous active-low reset for the whole block, including the
-APB slave, so a reset of the clock domain is a reset of the block. The block
-keeps no state across a reset.
+APB slave, so a reset of the clock domain is a reset of the block. It can be
+asserted alone, while the L2 and the L2 TLB go on running. ``rst_por_n`` is
+the power-on reset. It must be low in every cycle in which ``rst_n`` is low
+at power-on, and it may be low only while the L2 and the L2 TLB hold no
+request of the block. Both resets are synchronous and active low.
+
+A reset by ``rst_n`` alone keeps one piece of state: the walk slots and
+read-table entries whose request the L2 TLB or the L2 accepted and has not
+answered. Each stays reserved until its answer arrives, and that answer is
+discarded and counted (``DROP_TLB_UNMATCHED``, ``DROP_RSP_UNMATCHED``). No
+walk id or read tag is used again while the L2 TLB or the L2 still holds its
+request. ``rst_por_n`` clears these reservations too. The block keeps no
+other state across a reset.
 
 While ``rst_n`` is low:
 
@@ -36,7 +47,9 @@ every input is accepted with its normal meaning. ``m_l2_rsp_ready`` and
 ``s_ctx_asid`` and ``s_ctx_xlat_en`` are sampled from that first cycle on, so
 a reset of the block alone while the core runs a process with a non-zero ASID
 walks with the right ASID. A response to a request made before the reset
-matches no live request and is discarded and counted.
+matches no live request and is discarded and counted. A reserved walk slot or
+read tag is skipped until its answer, so after a reset by ``rst_n`` alone
+fewer than two walks or sixteen value reads may be outstanding for a while.
 
 Ports
 -----
@@ -62,7 +75,12 @@ payload stable until it transfers, except for the withdrawal described under
    * - ``rst_n``
      - in
      - 1
-     - Synchronous active-low reset.
+     - Synchronous active-low reset of the block.
+   * - ``rst_por_n``
+     - in
+     - 1
+     - Synchronous active-low power-on reset. Also clears the walk slots and
+       read tags that ``rst_n`` keeps reserved.
    * - ``s_ret_valid``
      - in
      - 4
@@ -702,8 +720,10 @@ Value reads
 
 A value read is served from the last four returned lines when it finds its
 line there, waits on an outstanding read of the same line, is dropped with
-``DROP_FILTER`` when its line is in the filter, and is otherwise issued with
-its read-table index as ``m_l2_req_tag``. The L2 must answer every value read
+``DROP_FILTER`` when a value read of its line is in the filter, and is
+otherwise issued with its read-table index as ``m_l2_req_tag``. A prefetch of
+the line in the filter does not stop a value read, because a prefetch returns
+no data. The L2 must answer every value read
 it accepts, in any order. An answer is matched on tag and echoed line. One that
 matches no live read is discarded (``DROP_RSP_UNMATCHED``). An answer with
 ``m_l2_rsp_error`` ends the chains waiting on it (``DROP_L2_ERR``). Every
@@ -720,18 +740,22 @@ Filter and output queue
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The recent-line filter holds the physical lines of the last 64 requests that
-entered the two-entry output queue, of every type. No line is requested twice
-while it is in the filter window. Candidates for one line from several
-sources reach the filter in arbitration order, so the first one issues and
-the others are dropped. A value read meeting a prefetch of its line already
-in the filter is dropped the same way, and its chain ends.
+entered the two-entry output queue, of every type, each marked as a prefetch
+or a value read. A prefetch (``PF_L2`` or ``PF_L1``) is dropped when its line
+is in the filter as either. A value read is dropped only when its line is in
+the filter as a value read. So while a line is in the filter window it is
+prefetched at most once and value-read at most once, and a value read can
+follow a prefetch of its line, which the L2 then serves from its own copy.
+Candidates for one line from several sources reach the filter in arbitration
+order, so the first one issues and the later ones follow these rules.
 
 Issued requests are counted by type (``ISSUE_PF_L2``, ``ISSUE_PF_L1``,
 ``ISSUE_VREAD``) when the L2 accepts them. A request waiting in the output
 queue is withdrawn without a transfer by a context switch, a TLB flush or
 translation being turned off. The head can still transfer in the cycle of a
 context switch, but not in the cycle in which ``mpf_req`` sees a TLB flush or
-translation turned off. ``DROP_WITHDRAW`` counts requests withdrawn by a
+translation turned off. No request enters the output queue in the cycle of a
+context switch. ``DROP_WITHDRAW`` counts requests withdrawn by a
 context switch or by translation turned off, and ``DROP_TLB_STALE`` those
 withdrawn by a TLB flush.
 
@@ -770,6 +794,15 @@ long after the issue when a link runs ahead. Issues during the settle time
 are not counted. A link whose useful count is below ``THRESH.LINK`` at the
 verdict is disabled for ``REENABLE`` cycles, and its candidates are dropped
 (``DROP_DISABLED``). Otherwise, and after a re-enable, a new window starts.
+
+An issue of a link that has no entry takes a free entry if there is one.
+Otherwise it takes, round robin, an idle entry. An entry is idle when its
+window is open and two epoch ends (below) have passed since it was taken, its
+link last issued, or its window last started, whichever is latest. An epoch
+end in the cycle of such an event does not count. An entry in its settle
+time or disabled is never taken, so every link that gets an entry reaches
+its verdict while it keeps issuing. When no entry can be taken, the issue is
+not tracked.
 
 Global issued and useful counts run over epochs of 512 prefetch issues of
 every source. At the end of an epoch, an accuracy below ``THRESH.LOW`` / 256
@@ -812,7 +845,16 @@ then:
   read withdrawn this way frees its read-table entry at once,
 * marks value reads already accepted by the L2 (including one accepted in the
   cycle of the event) and walks in flight as stale, so their answers are
-  discarded and free their entries.
+  discarded, counted (``DROP_RSP_UNMATCHED``, ``DROP_TLB_UNMATCHED``) and
+  free their entries. This holds for every answer from the cycle after the
+  event on.
+
+Every unit acts on ``s_ctx_switch`` in the cycle in which it is high. In that
+cycle no request enters the output queue and no walk is started. A walk
+already presented on ``m_tlb_req`` can still transfer in that cycle, with the
+ASID it was presented with (``m_tlb_req_asid`` holds the ASID of the cycle in
+which the walk was first presented). From the cycle after the event no walk
+or request of the old generation is presented.
 
 The stride table, the link table and the chain-select bits are kept. Nothing
 derived from retire traffic before the switch issues after it.
@@ -846,7 +888,12 @@ Order and outcome where requests meet
      - Resolved by the filter in arbitration order (value read, chase,
        direct, stride). The first issues.
    * - Value read meets a prefetch of its line in the filter
-     - The value read is dropped (``DROP_FILTER``) and its chain ends.
+     - The value read is issued and enters the filter as a value read. A
+       later value read of the line within the window is served from the
+       value buffer or from the outstanding read, or else dropped
+       (``DROP_FILTER``).
+   * - Prefetch meets a value read of its line in the filter
+     - The prefetch is dropped (``DROP_FILTER``).
    * - Value read meets an outstanding value read of its line
      - It waits for that line and is served from it.
    * - L2 answer in the cycle of a context switch or TLB flush
@@ -854,6 +901,10 @@ Order and outcome where requests meet
        event. A word for a chase entry cleared by the switch is discarded.
    * - Walk answer in the cycle of a flush
      - Discarded (``DROP_TLB_UNMATCHED``).
+   * - Walk answer or L2 answer after a reset by ``rst_n`` alone, for a
+       request accepted before it
+     - Discarded and counted (``DROP_TLB_UNMATCHED``, ``DROP_RSP_UNMATCHED``).
+       Its walk slot or read-table entry stays reserved until then.
    * - Retire lane in the cycle of a context switch
      - Belongs to the new context.
 
