@@ -43,6 +43,8 @@ module mpf_acc (
   localparam integer LAST_ISSUE_VALUE = `MPF_ACC_MIN_ISSUES - 1;
   localparam [ISSUE_W-1:0] LAST_ISSUE = LAST_ISSUE_VALUE[ISSUE_W-1:0];
   localparam [`MPF_ACC_REENABLE_W-1:0] SETTLE_CYCLES = `MPF_ACC_SETTLE;
+  localparam AGE_W = 2;
+  localparam [AGE_W-1:0] AGE_IDLE = 2'd2;
 
   // entry states
   localparam STATE_W = 2;
@@ -108,9 +110,10 @@ module mpf_acc (
   assign query_tag  = s_dis_pf_id[LINK_TAG_W-1:0];
 
   wire [           `MPF_ACC_ENTRIES-1:0] entry_valid;
-  wire [           `MPF_ACC_ENTRIES-1:0] entry_disabled;
-  // entry_settling and entry_tag are read only by the bound checker
+  wire [           `MPF_ACC_ENTRIES-1:0] entry_idle;
+  // entry_disabled, entry_settling and entry_tag are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [           `MPF_ACC_ENTRIES-1:0] entry_disabled;
   wire [           `MPF_ACC_ENTRIES-1:0] entry_settling;
   wire [`MPF_ACC_ENTRIES*LINK_TAG_W-1:0] entry_tag;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -121,8 +124,9 @@ module mpf_acc (
   assign issue_miss = link_issue & ~(|issue_hit);
 
   // victim choice
-  // An invalid entry is taken first. Otherwise a round-robin pointer picks the
-  // next enabled entry, because evicting a disabled link would lift its penalty.
+  // An invalid entry is taken first, otherwise the next idle entry round
+  // robin. Settling and disabled entries are never taken, so that a window
+  // reaches its verdict and a penalty runs its full time.
   reg     [ENTRY_IDX_W-1:0] rr_ptr_reg;
   reg     [ENTRY_IDX_W-1:0] rr_ptr_next;
   reg     [ENTRY_IDX_W-1:0] free_index;
@@ -147,7 +151,7 @@ module mpf_acc (
         free_found = 1'b1;
         free_index = e[ENTRY_IDX_W-1:0];
       end
-      if (entry_valid[e] && !entry_disabled[e]) begin
+      if (entry_idle[e]) begin
         first_found = 1'b1;
         first_index = e[ENTRY_IDX_W-1:0];
         if (e[ENTRY_IDX_W-1:0] >= rr_ptr_reg) begin
@@ -183,6 +187,8 @@ module mpf_acc (
     end
   end
 
+  wire epoch_end;
+
   // table entries
   genvar n;
   generate
@@ -199,6 +205,8 @@ module mpf_acc (
       reg  [            STATE_W-1:0] state_next;
       reg  [`MPF_ACC_REENABLE_W-1:0] timer_reg;
       reg  [`MPF_ACC_REENABLE_W-1:0] timer_next;
+      reg  [              AGE_W-1:0] age_reg;
+      reg  [              AGE_W-1:0] age_next;
 
       wire                           fb_l1_hit;
       wire                           fb_l2_hit;
@@ -225,6 +233,10 @@ module mpf_acc (
         useful_next = useful_reg;
         state_next  = state_reg;
         timer_next  = timer_reg;
+        age_next    = age_reg;
+        if (epoch_end && (age_reg != AGE_IDLE)) begin
+          age_next = age_reg + 1'b1;
+        end
 
         if (victim) begin
           valid_next  = 1'b1;
@@ -232,11 +244,13 @@ module mpf_acc (
           issued_next = 1;
           useful_next = {USEFUL_W{1'b0}};
           state_next  = STATE_OPEN;
+          age_next    = {AGE_W{1'b0}};
         end else begin
           case (state_reg)
             STATE_OPEN: begin
               useful_next = useful_sat;
               if (issue_hit[n]) begin
+                age_next = {AGE_W{1'b0}};
                 if (issued_reg == LAST_ISSUE) begin
                   issued_next = {ISSUE_W{1'b0}};
                   state_next  = STATE_SETTLE;
@@ -256,6 +270,7 @@ module mpf_acc (
                   timer_next = ctrl_reenable;
                 end else begin
                   state_next = STATE_OPEN;
+                  age_next   = {AGE_W{1'b0}};
                 end
               end else begin
                 useful_next = useful_sat;
@@ -266,6 +281,7 @@ module mpf_acc (
             default: begin
               if (timer_expired) begin
                 state_next = STATE_OPEN;
+                age_next   = {AGE_W{1'b0}};
               end else begin
                 timer_next = timer_reg - 1'b1;
               end
@@ -282,6 +298,7 @@ module mpf_acc (
           useful_reg <= {USEFUL_W{1'b0}};
           state_reg  <= STATE_OPEN;
           timer_reg  <= {`MPF_ACC_REENABLE_W{1'b0}};
+          age_reg    <= {AGE_W{1'b0}};
         end else begin
           valid_reg  <= valid_next;
           tag_reg    <= tag_next;
@@ -289,11 +306,13 @@ module mpf_acc (
           useful_reg <= useful_next;
           state_reg  <= state_next;
           timer_reg  <= timer_next;
+          age_reg    <= age_next;
         end
       end
 
       assign entry_valid[n] = valid_reg;
       assign entry_disabled[n] = (state_reg == STATE_DISABLED);
+      assign entry_idle[n] = valid_reg & (state_reg == STATE_OPEN) & (age_reg == AGE_IDLE);
       assign entry_settling[n] = (state_reg == STATE_SETTLE);
       assign entry_tag[n*LINK_TAG_W+:LINK_TAG_W] = tag_reg;
     end
@@ -308,7 +327,6 @@ module mpf_acc (
   reg  [EPOCH_USEFUL_W-1:0] epoch_useful_next;
   wire [  EPOCH_USEFUL_W:0] epoch_useful_sum;
   wire [EPOCH_USEFUL_W-1:0] epoch_useful_sat;
-  wire                      epoch_end;
 
   assign epoch_useful_sum = {1'b0, epoch_useful_reg} + {{EPOCH_USEFUL_W{1'b0}}, fb_l1_valid_reg} +
       {{EPOCH_USEFUL_W{1'b0}}, fb_l2_valid_reg};

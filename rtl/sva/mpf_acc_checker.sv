@@ -98,6 +98,14 @@ module mpf_acc_checker #(
     assert property (@(posedge clk) disable iff (!rst_n)
         verdict |-> settle_cycles == SETTLE_COUNT_W'(`MPF_ACC_SETTLE));
 
+    a_settling_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        was_settling |-> entry_tag[i*TAG_W+:TAG_W] == last_tag);
+
+    a_disabled_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        was_disabled |-> entry_tag[i*TAG_W+:TAG_W] == last_tag);
+
     a_disable_after_settle :
     assert property (@(posedge clk) disable iff (!rst_n)
         entry_disabled[i] && !was_disabled |-> verdict);
