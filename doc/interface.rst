@@ -339,7 +339,10 @@ selected chain is empty, the other chain is used, so a select bit can never
 stick on an empty chain. The 256 chain-select bits are indexed by consumer
 hash bits 7:0, cleared by reset and kept across context switches. A flip that
 arrives in the same cycle as a retire group applies to that group's
-observations.
+observations. When a record retires in cycle ``r`` and its op sends a flip,
+the retire group of cycle ``r + 4`` is the first to use the flipped bit, if
+the op's bank queue and the bank's flip queue are idle. A busy queue delays
+it.
 
 PC hash
 ~~~~~~~
@@ -406,18 +409,19 @@ cycles after the record, for every record.
 
 A stride-confident record whose entry has the run-ahead flag clear is
 *eligible*, and its target is ``T = a + D * stride``, computed at full width
-from the 64-bit ``a`` with ``D`` from ``LIMITS.D`` clamped by the accuracy
-monitor. A stride shorter than a line (``-64 < stride < 64``) counts its
-distance in lines instead: ``T = a + 64 * D`` for a positive stride and
-``T = a - 64 * D`` for a negative one, so the target lies ``D`` lines ahead
-in the stride's direction. In both cases the previous record of the entry,
-whose address was ``a - stride``, targeted ``P = T - stride``. An eligible
-record produces one prefetch to the L2 at ``T`` unless the previous record of
-the same entry was also eligible with the same ``D`` and ``T[63:6]`` equals
-``P[63:6]``. A short stride therefore produces one candidate for each new
-line that its addresses enter. Its ``pf_id`` is ``{1'b0, 3'b000, set, way}``. A
-``T`` that does not fit 64-bit signed is still produced and is dropped at
-the canonical check. Each record writes its own eligible bit and ``D`` into
+from ``a`` as a 64-bit two's complement number, with ``D`` from ``LIMITS.D``
+clamped by the accuracy monitor. A stride shorter than a line
+(``-64 < stride < 64``) counts its distance in lines instead:
+``T = a + 64 * D`` for a positive stride and ``T = a - 64 * D`` for a
+negative one, so the target lies ``D`` lines ahead in the stride's direction.
+In both cases the previous record of the entry, whose address was
+``a - stride``, targeted ``P = T - stride``. An eligible record produces one
+prefetch to the L2 at ``T`` unless the previous record of the same entry
+was also eligible with the same ``D`` and ``T[63:6]`` equals ``P[63:6]``. A
+short stride therefore produces one candidate for each new line that its
+addresses enter. Its ``pf_id`` is ``{1'b0, 3'b000, set, way}``. A ``T`` that
+does not fit 64-bit signed is still produced and is dropped at the canonical
+check. Each record writes its own eligible bit and ``D`` into
 the entry, so a record that was not eligible (not confident, or run ahead)
 lets the next eligible record produce its target. ``CTRL.STRIDE_EN`` gates
 stride candidates at the checks only, so training and verdicts go on while
@@ -444,14 +448,17 @@ holds a consumer hash and, for each ``alpha`` of 1, 2, 4 and 8, a 48-bit
 A record performs an *op* on its producer entry when the entry is valid or
 observations for its hash are pending. Observations wait in a 16-entry buffer
 until their producer's next op, in program order. A newer observation of the
-same producer instance and consumer replaces the older. The buffer holds at
-most four observations of one producer instance (the same producer hash and
-stamp), because an op applies at most four, the newest first. A fifth
-observation of an instance takes the place of the oldest of its four, which
-is counted as ``OB_SUPERSEDED``. Two observations of one instance in one
-retire group are taken in lane order. When the buffer is full the oldest
-observation expires (``DROP_OB_EXPIRE``). Each bank has a 32-entry op queue
-(``DROP_LINK_QUEUE`` when full).
+same producer instance and consumer replaces the older. When an op applies
+the newer one from an older lane of its own retire group, the older one still
+in the buffer is given up. It is not counted when the consumer has a slot,
+and it is counted as ``DROP_OB_PURGE`` when the newer one takes a new slot.
+The buffer holds at most four observations of one producer instance (the same
+producer hash and stamp), because an op applies at most four, the newest
+first. A fifth observation of an instance takes the place of the oldest of
+its four, which is counted as ``OB_SUPERSEDED``. Two observations of one
+instance in one retire group are taken in lane order. When the buffer is full
+the oldest observation expires (``DROP_OB_EXPIRE``). Each bank has a 32-entry
+op queue (``DROP_LINK_QUEUE`` when full).
 
 Observations are also lost around a context switch. A stale observation (one
 written before the switch) belongs to no producer instance after it. A stale
@@ -499,8 +506,9 @@ value and stamp as the entry's last value.
 The following rules settle the cases above in detail. An op applies at most
 four observations, its own self-observation first and then the newest, and at
 most one new consumer takes a slot per op. On a tag match every pending
-observation of the producer that is not applied is purged, while an
-allocation purges nothing. The beta value ``-2^47`` marks an unusable beta.
+observation of the producer that is not applied is purged, and an op whose
+tag misses, allocating or not, purges every pending observation of its
+producer. The beta value ``-2^47`` marks an unusable beta.
 A chain-select flip is sent on every mismatch that leaves all ``Q`` of a
 slot at 0. Each bank queues up to 8 flips toward the dependence table, one
 leaving per cycle, and a flip that finds the queue full is lost and counted
@@ -513,7 +521,8 @@ proven flag.
 A slot *predicts* when its best ``alpha`` (highest ``Q``, ties to the smaller
 ``alpha``) had ``Q >= 2`` before the update and the slot's observation in this
 op, if any, matched. The candidate address is ``alpha * V + beta`` with ``V``
-the record's value, at full width.
+the record's value, computed at full width with ``V`` and ``beta`` as 64-bit
+two's complement numbers.
 
 Candidates
 ~~~~~~~~~~
@@ -808,16 +817,18 @@ Global issued and useful counts run over epochs of 512 prefetch issues of
 every source. At the end of an epoch, an accuracy below ``THRESH.LOW`` / 256
 halves the K limit (minimum 1) and the D limit (minimum 1), and an accuracy
 above ``THRESH.HIGH`` / 256 raises each by one, up to ``LIMITS.K_MAX`` and
-``LIMITS.D``. Both limits start at their register values after reset.
+``LIMITS.D``. When both hold, the limits halve. Both limits start at their
+register values after reset.
 
 The changes take effect at fixed cycles after the port events that cause
 them. For a 16th issue at ``m_l2_req`` in cycle ``t``, feedback up to cycle
-``t + 256`` is counted, and a link found useless is disabled from cycle
-``t + 258`` until cycle ``t + 258 + REENABLE`` (one cycle when ``REENABLE``
-is 0). After the 512th issue of an epoch in cycle ``t``, the new K and D
-limits apply from cycle ``t + 2``. A ``LIMITS`` write ending in cycle ``w``
-lowers a limit above its new maximum from cycle ``w + 1``, and a raised
-maximum does not raise a limit until an epoch ends.
+``t + 257`` is counted, and a link found useless is disabled from cycle
+``t + 259`` until cycle ``t + 259 + REENABLE`` (one cycle when ``REENABLE``
+is 0). For the 512th issue of an epoch in cycle ``t``, feedback up to cycle
+``t + 1`` belongs to that epoch, and the new K and D limits apply from cycle
+``t + 3``. A ``LIMITS`` write ending in cycle ``w`` lowers a limit above its
+new maximum from cycle ``w + 1``, and a raised maximum does not raise a limit
+until an epoch ends.
 
 Context switch
 --------------
@@ -994,7 +1005,7 @@ Numbers
      - 10 bits
      - ``MPF_STAMP_W``
    * - Context and TLB generation width
-     - 4 bits each
+     - 6 and 4 bits
      - ``MPF_GEN_W``, ``MPF_TGEN_W``
    * - Stride table
      - 64 x 4
