@@ -200,7 +200,8 @@ THRESH
      - ``HIGH``
      - RW
      - 160
-     - Accuracy in 1/256 above which the K and D limits grow by one.
+     - Accuracy in 1/256 above which the K and D limits grow by one, unless
+       it is also below ``LOW``.
    * - 31:24, 7:5
      - reserved
      - RO
@@ -255,7 +256,7 @@ STATUS
      - RO
      - 4
      - Current D limit from the accuracy monitor.
-   * - 19:16
+   * - 21:16
      - ``GEN``
      - RO
      - 0
@@ -265,7 +266,7 @@ STATUS
      - RO
      - 0
      - Translation generation.
-   * - 31:28, 23:20, 15:13, 7:5
+   * - 31:28, 23:22, 15:13, 7:5
      - reserved
      - RO
      - 0
@@ -285,7 +286,12 @@ and the counter adds the sum of the seven units' increments, so several events
 in one cycle are all counted. An event presented in cycle ``t`` is seen by a
 read whose setup phase is in cycle ``t + 2`` or later. The accuracy monitor
 registers the feedback ports before it presents the ``USEFUL`` increments, so
-a feedback event in cycle ``t`` is seen from cycle ``t + 3``. Reset and
+a feedback event in cycle ``t`` is seen from cycle ``t + 3``. ``mpf_req``
+registers its increments, so a transfer on ``m_l2_req`` or an answer on
+``m_l2_rsp`` in cycle ``t`` (``ISSUE_PF_L2``, ``ISSUE_PF_L1``,
+``ISSUE_VREAD``, ``DROP_RSP_UNMATCHED``, ``DROP_L2_ERR``) is seen from cycle
+``t + 3``, while a walk transfer or walk answer (``WALKS``,
+``DROP_TLB_UNMATCHED``) is seen from cycle ``t + 2``. Reset and
 ``CNT_CLEAR`` set every counter to zero.
 
 .. list-table::
@@ -314,8 +320,10 @@ a feedback event in cycle ``t`` is seen from cycle ``t + 3``. Reset and
      - ``0x108``
      - ``DROP_OB_PURGE``
      - mpf_link
-     - Each observation of an older producer instance purged, and each
-       self-observation of an op whose tag misses.
+     - Each observation of an older producer instance purged, each
+       observation of its producer, the self-observation included, purged
+       by an op whose tag misses, and each observation that an op would
+       apply but leaves without a slot.
    * - 3
      - ``0x10c``
      - ``DROP_LINK_QUEUE``
@@ -379,7 +387,7 @@ a feedback event in cycle ``t`` is seen from cycle ``t + 3``. Reset and
      - ``0x138``
      - ``DROP_CROSS``
      - mpf_xlat
-     - Each value read whose word crosses a line.
+     - Each value read whose bytes do not lie in one aligned 8-byte word.
    * - 15
      - ``0x13c``
      - ``DROP_FAULT``
