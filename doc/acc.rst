@@ -106,15 +106,24 @@ the pf_id.
    * - timer
      - 20
      - Cycles left in the settle time or while disabled.
+   * - age
+     - 2
+     - Epoch ends since the entry was taken, its link last issued or its
+       window last started, saturating at 2.
 
 A link prefetch that finds no entry allocates one, with its issue count set
-to 1 and its useful count to 0. The lowest-numbered invalid entry is taken
-first. When every entry is valid, a round-robin pointer chooses the first
-enabled entry at or after the pointer, wrapping at 63, and then moves to the
-entry after the one it chose. Disabled entries are never replaced, so a
-penalty cannot be lifted by eviction. When all 64 entries are disabled, the
-link is not tracked. Feedback for a link without an entry is counted only
-globally.
+to 1, its useful count and its age to 0. The lowest-numbered invalid entry is
+taken first. When every entry is valid, a round-robin pointer chooses the
+first idle entry at or after the pointer, wrapping at 63, and then moves to
+the entry after the one it chose. An entry is idle when it is open and its age
+is 2. The age is cleared when the entry is taken, on every issue of its link
+and when its window starts again, and it is incremented at every epoch end
+(`Epoch and limits`_). A clear wins over an epoch end in the same cycle. A
+taken idle entry loses the count of its window. Settling and disabled entries
+are never taken, so every link that gets an entry reaches its verdict while it
+keeps issuing, and a penalty cannot be lifted by eviction. When no entry is
+free or idle, the issue is not tracked. Feedback for a link without an entry
+is counted only globally.
 
 Every issue of a tracked link increments its issue count, and every feedback
 event for it increments its useful count. The 16th issue closes the window and
@@ -125,8 +134,11 @@ bursts, and the first demand hit on such a line often comes hundreds of cycles
 after the issue.
 
 The verdict is taken in the last cycle of the settle time. For a 16th issue
-at the ports in cycle ``t``, feedback at the ports up to cycle
-``t + MPF_ACC_SETTLE`` is counted. When the useful count is below
+on ``s_issue`` in cycle ``t``, feedback on ``s_fb_l1`` and ``s_fb_l2`` up to
+cycle ``t + MPF_ACC_SETTLE`` is counted. ``s_issue_valid`` is high in the
+cycle after the transfer on ``m_l2_req``, while the feedback inputs are the
+block's own ports, so counted from the transfer each of these cycles is one
+later (``interface.rst``, Accuracy monitor). When the useful count is below
 ``LINK_THRESH``, the link is disabled and its timer is loaded from
 ``REENABLE``. Otherwise a new window starts. The counts restart at zero in
 either case. A disabled link ignores issues and feedback. Its timer counts
@@ -150,9 +162,6 @@ cycles (one cycle when ``REENABLE`` is 0).
      - ``s_dis_disabled`` answers for the link, the timer counts down.
      - open when the timer reads 0 or 1
 
-A link in its settle time is enabled and can be replaced like an open one.
-Its verdict is then lost, as is the count of an open window.
-
 ``mpf_xlat`` asks for the state of a link in the same cycle.
 ``s_dis_disabled`` is high when ``s_dis_pf_id`` has bit 11 set and matches a
 disabled entry. It is computed from registered table state only, so the path
@@ -173,8 +182,9 @@ thresholds by cross-multiplication, with no divider.
    * - Condition at the end of an epoch
      - Effect
    * - ``useful * 256 < LOW * 512``
-     - K limit and D limit halve, down to 1.
-   * - ``useful * 256 > HIGH * 512``
+     - K limit and D limit halve, down to 1, also when the next condition
+       holds (``LOW`` above ``HIGH``).
+   * - ``useful * 256 > HIGH * 512``, and not the condition above
      - K limit grows by one up to ``K_MAX``, D limit by one up to ``D``.
    * - otherwise
      - No change.
@@ -196,7 +206,7 @@ Timing
    :header-rows: 1
    :widths: 60 40
 
-   * - Event in cycle ``t`` at the ports
+   * - Event in cycle ``t`` at the ports of ``mpf_acc``
      - First cycle it is seen
    * - 16th issue of a useless link, on ``s_dis_disabled``
      - ``t + 2 + MPF_ACC_SETTLE``
@@ -217,9 +227,10 @@ registered state in parallel, and every entry and the epoch counters are
 updated. That stage holds an 11-bit compare, a 64-input OR and a 5-bit add and
 compare, well inside 2.5 ns.
 
-The table takes about 2,750 flops, most of them in the 64 timers. The settle
-time reuses the timer of the entry and adds one state flop per entry. The
-register slave reads ``m_k_limit`` and ``m_d_limit`` into ``STATUS``.
+The table takes about 2,880 flops, the largest part in the 64 timers. The
+settle time reuses the timer of the entry and adds one state flop per entry,
+and the age adds two. The register slave reads ``m_k_limit`` and
+``m_d_limit`` into ``STATUS``.
 
 Verification
 ------------
