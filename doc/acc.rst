@@ -61,7 +61,7 @@ Ports
      - Current K and D limits.
    * - ``m_cnt_inc``
      - out
-     - 40 x 3
+     - 45 x 3
      - Counter increments (``USEFUL_L1`` and ``USEFUL_L2`` only).
 
 Events

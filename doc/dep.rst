@@ -98,7 +98,7 @@ Ports
      - Chain-select flips from the two link banks.
    * - ``m_cnt_inc``
      - out
-     - 40 x 3
+     - 45 x 3
      - Counter increments. Only ``LOADS``, ``RECORDS`` and ``DROP_RECORD``
        are ever non-zero.
 

@@ -939,8 +939,9 @@ counter indices and offsets are in ``registers.rst``.
        queued (`Link table`_).
    * - ``DROP_OB_PURGE``
      - Observation of an older producer instance purged by an op whose tag
-       matches, or any observation, the self-observation included, seen by an
-       op whose tag misses.
+       matches, any observation, the self-observation included, seen by an
+       op whose tag misses, or an observation given up for a newer one of the
+       same producer instance and consumer that takes a new slot.
    * - ``DROP_LINK_QUEUE``
      - Link op queue full.
    * - ``DROP_FLIP``

@@ -322,8 +322,8 @@ registers its increments, so a transfer on ``m_l2_req`` or an answer on
      - mpf_link
      - Each observation of an older producer instance purged, each
        observation of its producer, the self-observation included, purged
-       by an op whose tag misses, and each observation that an op would
-       apply but leaves without a slot.
+       by an op whose tag misses, and each observation given up for a newer
+       one of the same producer instance and consumer that takes a new slot.
    * - 3
      - ``0x10c``
      - ``DROP_LINK_QUEUE``
