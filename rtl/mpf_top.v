@@ -3,6 +3,7 @@
 module mpf_top (
     input wire clk,
     input wire rst_n,
+    input wire rst_por_n,
 
     // retire tap, lane 0 oldest
     input wire [            `MPF_LANES-1:0] s_ret_valid,
@@ -389,12 +390,13 @@ module mpf_top (
   mpf_xlat u_xlat (
       .clk                (clk),
       .rst_n              (rst_n),
+      .rst_por_n          (rst_por_n),
       .ctrl_en            (ctrl_en),
       .ctrl_stride_en     (ctrl_stride_en),
       .ctrl_direct_en     (ctrl_direct_en),
       .ctrl_chase_en      (ctrl_runahead_en | ctrl_hop_en),
       .ctrl_l1_en         (ctrl_l1_en),
-      .ctx_switch         (ctx_switch),
+      .s_ctx_switch       (s_ctx_switch),
       .ctx_gen            (ctx_gen),
       .s_ctx_asid         (s_ctx_asid),
       .s_ctx_xlat_en      (s_ctx_xlat_en),

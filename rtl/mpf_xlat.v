@@ -3,6 +3,7 @@
 module mpf_xlat (
     input wire clk,
     input wire rst_n,
+    input wire rst_por_n,
 
     // control
     input wire ctrl_en,
@@ -12,7 +13,7 @@ module mpf_xlat (
     input wire ctrl_l1_en,
 
     // context
-    input  wire                   ctx_switch,
+    input  wire                   s_ctx_switch,
     input  wire [ `MPF_GEN_W-1:0] ctx_gen,
     input  wire [`MPF_ASID_W-1:0] s_ctx_asid,
     input  wire                   s_ctx_xlat_en,
@@ -214,6 +215,7 @@ module mpf_xlat (
   reg [`MPF_CHASE_IDX_W-1:0] out_owner_reg;
   reg [`MPF_CHASE_GEN_W-1:0] out_owner_gen_reg;
   wire out_gen_ok;
+  wire out_current;
   wire out_tgen_ok;
   wire out_accept;
   wire out_stale;
@@ -273,8 +275,8 @@ module mpf_xlat (
   mpf_xlat_arb u_arb (
       .clk              (clk),
       .rst_n            (rst_n),
-      .clear            (ctx_switch),
-      .hold             (ctx_switch),
+      .clear            (s_ctx_switch),
+      .hold             (s_ctx_switch),
       .ctrl_l1_en       (ctrl_l1_en),
       .s_vread_valid    (s_vread_valid),
       .s_vread_va       (s_vread_va),
@@ -370,7 +372,7 @@ module mpf_xlat (
 
 
   // micro-TLB
-  assign tlb_clear = ctx_switch || s_ctx_flush;
+  assign tlb_clear = s_ctx_switch || s_ctx_flush;
 
   mpf_xlat_utlb u_utlb (
       .clk         (clk),
@@ -395,9 +397,10 @@ module mpf_xlat (
   ) u_missq (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(ctx_switch),
+      .rst_por_n(rst_por_n),
+      .clear(s_ctx_switch),
       .flush(s_ctx_flush),
-      .hold(ctx_switch),
+      .hold(s_ctx_switch),
       .asid(s_ctx_asid),
       .s_push_valid(check_park),
       .s_push_vpn(cand_vpn),
@@ -437,7 +440,7 @@ module mpf_xlat (
   assign m_tlb_rsp_ready = rst_n;
 
   // replay in arrival order
-  assign head_ready = head_valid && !ctx_switch;
+  assign head_ready = head_valid && !s_ctx_switch;
   assign head_vread = head_word[MISS_TYPE+:`MPF_REQ_TYPE_W] == `MPF_REQ_VREAD;
   assign replay_stale = head_ready && head_dead;
   assign replay_xlat_off = head_ready && !head_dead && head_done && !s_ctx_xlat_en;
@@ -458,17 +461,18 @@ module mpf_xlat (
     end
   end
 
-  // output register
+  // output register, whose request is of the old context in a switch cycle
   assign out_gen_ok = out_gen_reg == ctx_gen;
+  assign out_current = out_gen_ok && !s_ctx_switch;
   assign out_tgen_ok = out_tgen_reg == tgen_reg;
-  assign m_xreq_valid = out_valid_reg && out_gen_ok && out_tgen_ok && s_ctx_xlat_en && rst_n;
+  assign m_xreq_valid = out_valid_reg && out_current && out_tgen_ok && s_ctx_xlat_en && rst_n;
   assign out_accept = m_xreq_valid && m_xreq_ready;
-  assign out_stale = out_valid_reg && !(out_gen_ok && out_tgen_ok && s_ctx_xlat_en);
+  assign out_stale = out_valid_reg && !(out_current && out_tgen_ok && s_ctx_xlat_en);
   assign out_free = !out_valid_reg || out_accept || out_stale;
   assign out_load = replay_take || check_take;
-  assign out_drop_stale = out_stale && !out_gen_ok;
-  assign out_drop_tlb_stale = out_stale && out_gen_ok && !out_tgen_ok;
-  assign out_drop_xlat_off = out_stale && out_gen_ok && out_tgen_ok;
+  assign out_drop_stale = out_stale && !out_current;
+  assign out_drop_tlb_stale = out_stale && out_current && !out_tgen_ok;
+  assign out_drop_xlat_off = out_stale && out_current && out_tgen_ok;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -517,7 +521,7 @@ module mpf_xlat (
   assign m_xreq_owner_gen = out_owner_gen_reg;
 
   // drop notices, only for value reads of the current context
-  assign note_valid[0] = vread_drop && (s_vread_gen == ctx_gen);
+  assign note_valid[0] = vread_drop && (s_vread_gen == ctx_gen) && !s_ctx_switch;
   assign note_word[0*NOTE_W+:NOTE_W] = {s_vread_owner, s_vread_owner_gen, `MPF_NOTE_OTHER};
 
   assign note_valid[1] = check_drop && pick_vread && !check_stale;
@@ -543,7 +547,7 @@ module mpf_xlat (
   ) u_notes (
       .clk    (clk),
       .rst_n  (rst_n),
-      .clear  (ctx_switch),
+      .clear  (s_ctx_switch),
       .s_valid(note_valid),
       .s_data (note_word),
       .s_drop (note_lost),
@@ -560,7 +564,7 @@ module mpf_xlat (
 
   // entries cleared by a switch can outnumber one counter increment, so they are
   // counted as stale from a backlog over the following cycles.
-  assign cleared = ctx_switch ? ({{(BACKLOG_W - QUEUE_COUNT_W) {1'b0}}, vread_count} +
+  assign cleared = s_ctx_switch ? ({{(BACKLOG_W - QUEUE_COUNT_W) {1'b0}}, vread_count} +
                                  {{(BACKLOG_W - QUEUE_COUNT_W) {1'b0}}, chase_count} +
                                  {{(BACKLOG_W - QUEUE_COUNT_W) {1'b0}}, direct_count} +
                                  {{(BACKLOG_W - QUEUE_COUNT_W) {1'b0}}, stride_count} +

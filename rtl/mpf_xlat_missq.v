@@ -5,6 +5,7 @@ module mpf_xlat_missq #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire rst_por_n,
     input wire clear,
     input wire flush,
     input wire hold,
@@ -78,9 +79,11 @@ module mpf_xlat_missq #(
   // walk slots and the request register
   reg  [        WALKS-1:0] busy_reg;
   reg  [        WALKS-1:0] stale_reg;
+  reg  [        WALKS-1:0] reserved_reg;
   reg  [   `MPF_VPN_W-1:0] slot_vpn_reg  [0:WALKS-1];
   reg  [  `MPF_ASID_W-1:0] slot_asid_reg [0:WALKS-1];
   reg                      req_valid_reg;
+  reg                      req_fresh_reg;
   reg  [`MPF_TLB_ID_W-1:0] req_id_reg;
   reg  [   `MPF_VPN_W-1:0] req_vpn_reg;
   reg  [  `MPF_ASID_W-1:0] req_asid_reg;
@@ -114,7 +117,12 @@ module mpf_xlat_missq #(
   wire                     rsp_hit;
   wire                     rsp_live;
   wire [        WALKS-1:0] slot_free;
+  wire [        WALKS-1:0] reserve_free;
+  wire [        WALKS-1:0] slot_release;
+  wire [        WALKS-1:0] slot_open;
+  wire                     req_shown;
   wire                     req_accept;
+  wire                     req_withdraw;
   wire                     pop;
 
   genvar g;
@@ -126,6 +134,9 @@ module mpf_xlat_missq #(
     for (g = 0; g < WALKS; g = g + 1) begin : g_slot
       assign slot_sent[g] = busy_reg[g] && !(req_valid_reg && (req_id_reg == g[`MPF_TLB_ID_W-1:0]));
       assign slot_free[g] = rsp_hit && (m_tlb_rsp_id == g[`MPF_TLB_ID_W-1:0]);
+      assign reserve_free[g] = m_tlb_rsp_valid && reserved_reg[g] &&
+          (m_tlb_rsp_id == g[`MPF_TLB_ID_W-1:0]) && (slot_vpn_reg[g] == m_tlb_rsp_vpn) &&
+          (slot_asid_reg[g] == m_tlb_rsp_asid);
     end
   endgenerate
 
@@ -159,15 +170,16 @@ module mpf_xlat_missq #(
     end
     issue_slot = {`MPF_TLB_ID_W{1'b0}};
     for (s = WALKS - 1; s >= 0; s = s - 1) begin
-      if (!busy_reg[s]) begin
+      if (slot_open[s]) begin
         issue_slot = s[`MPF_TLB_ID_W-1:0];
       end
     end
   end
 
+  assign slot_release = slot_free | reserve_free;
+  assign slot_open = ~busy_reg & ~reserved_reg;
   assign any_eligible = |eligible;
-  assign any_slot = ~&busy_reg;
-  assign req_accept = req_valid_reg && m_tlb_req_ready;
+  assign any_slot = |slot_open;
   assign issue = any_eligible && any_slot && !hold && !flush && (!req_valid_reg || m_tlb_req_ready);
   assign issue_vpn = vpn_reg[issue_entry];
 
@@ -179,7 +191,7 @@ module mpf_xlat_missq #(
       upd_dead[j]  = dead_reg[j] || flush;
       upd_state[j] = state_reg[j];
       upd_walk[j]  = walk_reg[j];
-      upd_block[j] = block_reg[j] & ~slot_free;
+      upd_block[j] = block_reg[j] & ~slot_release;
       upd_ppn[j]   = ppn_reg[j];
       upd_fault[j] = fault_reg[j];
       upd_perm[j]  = perm_reg[j];
@@ -215,6 +227,9 @@ module mpf_xlat_missq #(
           push_state = MISS_WAIT;
           push_walk  = s[`MPF_TLB_ID_W-1:0];
         end
+      end
+      if (reserved_reg[s] && (slot_vpn_reg[s] == s_push_vpn)) begin
+        push_block[s] = !reserve_free[s];
       end
     end
     if (issue && (issue_vpn == s_push_vpn)) begin
@@ -287,10 +302,24 @@ module mpf_xlat_missq #(
         end else if (issue && (issue_slot == s[`MPF_TLB_ID_W-1:0])) begin
           busy_reg[s]  <= 1'b1;
           stale_reg[s] <= 1'b0;
+        end else if (req_withdraw && (req_id_reg == s[`MPF_TLB_ID_W-1:0])) begin
+          busy_reg[s] <= 1'b0;
         end else if (clear || flush) begin
           stale_reg[s] <= 1'b1;
         end
       end
+    end
+  end
+
+  // The L2 TLB still answers a walk it accepted before a reset by rst_n alone, so that
+  // slot is kept from reuse until the answer. Only the power-on reset clears it.
+  always @(posedge clk) begin
+    if (!rst_por_n) begin
+      reserved_reg <= {WALKS{1'b0}};
+    end else if (!rst_n) begin
+      reserved_reg <= reserved_reg | slot_sent;
+    end else begin
+      reserved_reg <= reserved_reg & ~reserve_free;
     end
   end
 
@@ -305,10 +334,14 @@ module mpf_xlat_missq #(
   always @(posedge clk) begin
     if (!rst_n) begin
       req_valid_reg <= 1'b0;
-    end else if (issue) begin
-      req_valid_reg <= 1'b1;
-    end else if (req_accept) begin
-      req_valid_reg <= 1'b0;
+      req_fresh_reg <= 1'b0;
+    end else begin
+      req_fresh_reg <= issue;
+      if (issue) begin
+        req_valid_reg <= 1'b1;
+      end else if (req_accept || req_withdraw) begin
+        req_valid_reg <= 1'b0;
+      end
     end
   end
 
@@ -320,7 +353,14 @@ module mpf_xlat_missq #(
     end
   end
 
-  assign m_tlb_req_valid = req_valid_reg && rst_n;
+  // A request raised in the cycle before a switch would first be shown in the switch
+  // cycle with the old ASID, so it is never shown. One shown earlier can still transfer,
+  // and is withdrawn at the end of the switch cycle otherwise.
+  assign req_shown = req_valid_reg && !(clear && req_fresh_reg);
+  assign req_accept = req_shown && rst_n && m_tlb_req_ready;
+  assign req_withdraw = clear && req_valid_reg && !req_accept;
+
+  assign m_tlb_req_valid = req_shown && rst_n;
   assign m_tlb_req_id = req_id_reg;
   assign m_tlb_req_vpn = req_vpn_reg;
   assign m_tlb_req_asid = req_asid_reg;

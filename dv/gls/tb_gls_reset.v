@@ -9,6 +9,7 @@ module tb_gls_reset;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
+  reg rst_por_n = 1'b0;
   always #1 clk = ~clk;
 
   // idle inputs
@@ -69,6 +70,7 @@ module tb_gls_reset;
   mpf_top dut (
       .clk(clk),
       .rst_n(rst_n),
+      .rst_por_n(rst_por_n),
       .s_ret_valid(s_ret_valid),
       .s_ret_pc(s_ret_pc),
       .s_ret_insn(s_ret_insn),
@@ -191,7 +193,10 @@ module tb_gls_reset;
           ResetCycles,
           ResetCycles + CheckCycles
       );
-    if (cycle == ResetCycles) rst_n = 1'b1;
+    if (cycle == ResetCycles) begin
+      rst_n = 1'b1;
+      rst_por_n = 1'b1;
+    end
     if (cycle == ResetCycles + CheckCycles) finish_check;
   end
 

@@ -8,6 +8,7 @@ module tb_top;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic rst_por_n = 1'b0;
   always #1 clk = ~clk;
 
   // dut ports
@@ -67,6 +68,7 @@ module tb_top;
   mpf_top dut (
       .clk(clk),
       .rst_n(rst_n),
+      .rst_por_n(rst_por_n),
       .s_ret_valid(s_ret_valid),
       .s_ret_pc(s_ret_pc),
       .s_ret_insn(s_ret_insn),
@@ -199,7 +201,11 @@ module tb_top;
       rst_n = 1'b0;
       reset_request--;
     end else begin
-      if (!rst_n) reset_release = cycle;
+      if (!rst_n) begin
+        // the power-on reset ends with the first reset
+        if (reset_release == 0) rst_por_n = 1'b1;
+        reset_release = cycle;
+      end
       rst_n = 1'b1;
     end
 

@@ -6,7 +6,8 @@ module mpf_xlat_checker #(
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    input logic                   ctx_switch,
+    input logic                   rst_por_n,
+    input logic                   s_ctx_switch,
     input logic [ `MPF_GEN_W-1:0] ctx_gen,
     input logic [`MPF_TGEN_W-1:0] tgen,
     input logic [`MPF_ASID_W-1:0] s_ctx_asid,
@@ -70,7 +71,11 @@ module mpf_xlat_checker #(
     input logic [       `MPF_PPN_W-1:0] head_ppn,
     input logic [                  3:0] note_lost,
     input logic [     NOTE_COUNT_W-1:0] note_count,
-    input logic [                  5:0] backlog
+    input logic [                  5:0] backlog,
+    input logic                         walk_issue,
+    input logic [    `MPF_TLB_ID_W-1:0] walk_issue_slot,
+    input logic [       `MPF_WALKS-1:0] walk_busy,
+    input logic [       `MPF_WALKS-1:0] walk_reserved
 );
 
   localparam int PPN_LSB = `MPF_PA_LINE_W - `MPF_PPN_W;
@@ -110,7 +115,7 @@ module mpf_xlat_checker #(
       m_xreq_owner
   ) && $stable(
       m_xreq_owner_gen
-  ) && (m_xreq_valid || m_xreq_gen != ctx_gen || m_xreq_tgen != tgen || !xlat_en));
+  ) && (m_xreq_valid || s_ctx_switch || m_xreq_gen != ctx_gen || m_xreq_tgen != tgen || !xlat_en));
 
   a_xreq_xlat_on :
   assert property (@(posedge clk) disable iff (!rst_n) m_xreq_valid |-> xlat_en);
@@ -118,6 +123,9 @@ module mpf_xlat_checker #(
   a_xreq_current :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_xreq_valid |-> m_xreq_gen == ctx_gen && m_xreq_tgen == tgen);
+
+  a_xreq_none_in_switch :
+  assert property (@(posedge clk) disable iff (!rst_n) s_ctx_switch |-> !m_xreq_valid);
 
   a_xreq_canonical :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -178,9 +186,10 @@ module mpf_xlat_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) backlog < 6'd40);
 
   // walks
+  // a walk left waiting in a switch cycle is withdrawn
   a_tlb_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_tlb_req_valid && !m_tlb_req_ready |=>
+      m_tlb_req_valid && !m_tlb_req_ready && !s_ctx_switch |=>
       m_tlb_req_valid && $stable(
       m_tlb_req_id
   ) && $stable(
@@ -189,16 +198,38 @@ module mpf_xlat_checker #(
       m_tlb_req_asid
   ));
 
+  // the ASID of the cycle in which the walk is first shown, held from then on
   a_walk_current_asid :
   assert property (@(posedge clk) disable iff (!rst_n) m_tlb_req_valid && !($past(
-      m_tlb_req_valid
+      rst_n && m_tlb_req_valid
   ) && !$past(
       m_tlb_req_ready
-  )) |-> m_tlb_req_asid == $past(
-      s_ctx_asid
+  )) |-> m_tlb_req_asid == s_ctx_asid);
+
+  // switch cycle: no walk raised and none shown for the first time, nothing old after it
+  a_walk_none_raised_in_switch :
+  assert property (@(posedge clk) disable iff (!rst_n) s_ctx_switch |-> !walk_issue);
+
+  a_walk_not_first_in_switch :
+  assert property (@(posedge clk) disable iff (!rst_n) s_ctx_switch && m_tlb_req_valid |-> $past(
+      rst_n && m_tlb_req_valid && !m_tlb_req_ready
   ));
 
-  // walk shadow from the ports
+  a_walk_none_after_switch :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n && s_ctx_switch
+  ) |-> !m_tlb_req_valid);
+
+  // slots kept across a reset by rst_n alone
+  a_walk_reserved_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (walk_busy & walk_reserved) == '0);
+
+  a_walk_not_on_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_issue |-> !walk_reserved[walk_issue_slot]);
+
+  // walk shadow from the ports, kept across a reset by rst_n alone because the L2 TLB
+  // still holds those walks
   logic [`MPF_WALKS-1:0] shadow_busy;
   logic [`MPF_VPN_W-1:0] shadow_vpn[`MPF_WALKS];
   logic [`MPF_ASID_W-1:0] shadow_asid[`MPF_WALKS];
@@ -210,9 +241,9 @@ module mpf_xlat_checker #(
       shadow_vpn[m_tlb_rsp_id] == m_tlb_rsp_vpn && shadow_asid[m_tlb_rsp_id] == m_tlb_rsp_asid;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_por_n) begin
       shadow_busy <= '0;
-    end else begin
+    end else if (rst_n) begin
       if (walk_free) begin
         shadow_busy[m_tlb_rsp_id] <= 1'b0;
       end
@@ -242,14 +273,14 @@ module mpf_xlat_checker #(
   assign read_in   = {s_vread_owner, s_vread_owner_gen};
   assign read_out  = {m_xreq_owner, m_xreq_owner_gen};
   assign read_note = {m_xnote_owner, m_xnote_owner_gen};
-  assign read_take = s_vread_valid && s_vread_gen == ctx_gen;
+  assign read_take = s_vread_valid && s_vread_gen == ctx_gen && !s_ctx_switch;
   assign read_sent = m_xreq_valid && m_xreq_ready && m_xreq_type == `MPF_REQ_VREAD;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_pending <= '0;
     end else begin
-      if (ctx_switch) begin
+      if (s_ctx_switch) begin
         read_pending <= '0;
       end else begin
         if (read_sent) begin
@@ -267,11 +298,11 @@ module mpf_xlat_checker #(
 
   a_read_sent_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_sent && !ctx_switch |-> read_pending[read_out]);
+      read_sent && !s_ctx_switch |-> read_pending[read_out]);
 
   a_read_noticed_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_xnote_valid && !ctx_switch |-> read_pending[read_note]);
+      m_xnote_valid && !s_ctx_switch |-> read_pending[read_note]);
 
   a_read_not_both :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -285,7 +316,8 @@ bind mpf_xlat mpf_xlat_checker #(
 ) u_mpf_xlat_checker (
     .clk              (clk),
     .rst_n            (rst_n),
-    .ctx_switch       (ctx_switch),
+    .rst_por_n        (rst_por_n),
+    .s_ctx_switch     (s_ctx_switch),
     .ctx_gen          (ctx_gen),
     .tgen             (m_tgen),
     .s_ctx_asid       (s_ctx_asid),
@@ -345,5 +377,9 @@ bind mpf_xlat mpf_xlat_checker #(
     .head_ppn         (head_ppn),
     .note_lost        (note_lost),
     .note_count       (note_count),
-    .backlog          (backlog_reg)
+    .backlog          (backlog_reg),
+    .walk_issue       (u_missq.issue),
+    .walk_issue_slot  (u_missq.issue_slot),
+    .walk_busy        (u_missq.busy_reg),
+    .walk_reserved    (u_missq.reserved_reg)
 );

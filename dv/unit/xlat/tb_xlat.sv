@@ -21,11 +21,12 @@ module tb_xlat;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic rst_por_n = 1'b0;
   always #5 clk = ~clk;
 
   // dut ports
   logic ctrl_en, ctrl_stride_en, ctrl_direct_en, ctrl_chase_en, ctrl_l1_en;
-  logic ctx_switch;
+  logic s_ctx_switch;
   logic [`MPF_GEN_W-1:0] ctx_gen;
   logic [`MPF_ASID_W-1:0] s_ctx_asid;
   logic s_ctx_xlat_en, s_ctx_flush;
@@ -178,7 +179,7 @@ module tb_xlat;
   int walks_accepted;
   bit last_req_valid;
   bit last_req_ready;
-  int last_asid;
+  bit last_switch;
   int garbage_sent;
 
   task automatic fail(input string msg);
@@ -194,7 +195,7 @@ module tb_xlat;
     logic canon;
     int size;
     vpn = va[47:12];
-    if (gen != ctx_gen) return OUT_STALE;
+    if (gen != ctx_gen || s_ctx_switch) return OUT_STALE;
     if (!ctrl_en) return OUT_DISABLED;
     if ((src <= 1) && !ctrl_chase_en) return OUT_DISABLED;
     if ((src == 2) && !ctrl_direct_en) return OUT_DISABLED;
@@ -263,7 +264,7 @@ module tb_xlat;
       if (!expect_reason.exists(o)) expect_reason[o] = 0;
       expect_reason[o]++;
     end
-    if (src == 0 && gen == ctx_gen) begin
+    if (src == 0 && gen == ctx_gen && !s_ctx_switch) begin
       vread_pending[read_id] = 1'b1;
       vread_expect[read_id]  = o;
     end
@@ -338,7 +339,7 @@ module tb_xlat;
     m_tlb_req_ready = ($urandom_range(99) < tlb_ready_pct);
     pick = -1;
     for (int i = 0; i < walks.size(); i++) begin
-      if (walks[i].due <= cycle && (pick < 0 || $urandom_range(1) == 0)) pick = i;
+      if (rst_n && walks[i].due <= cycle && (pick < 0 || $urandom_range(1) == 0)) pick = i;
     end
     if (pick >= 0) begin
       walk_t w = walks[pick];
@@ -351,7 +352,7 @@ module tb_xlat;
       m_tlb_rsp_fault = pt_fault(w.asid, w.epoch, w.vpn);
       m_tlb_rsp_ppn = pt_ppn(w.asid, w.epoch, w.vpn);
       {m_tlb_rsp_r, m_tlb_rsp_x, m_tlb_rsp_u, m_tlb_rsp_cacheable} = rxuc;
-    end else if ($urandom_range(999) < garbage_pct) begin
+    end else if (rst_n && $urandom_range(999) < garbage_pct) begin
       m_tlb_rsp_valid = 1'b1;
       m_tlb_rsp_id = 1'($urandom);
       m_tlb_rsp_vpn = 36'($urandom);
@@ -374,6 +375,11 @@ module tb_xlat;
     for (int c = 0; c < NUM_CNT; c++) cnt_total[c] += m_cnt_inc[c*3+:3];
     if (m_tlb_req_valid && m_tlb_req_ready) begin
       walk_t w;
+      foreach (walks[i]) begin
+        if (walks[i].id == m_tlb_req_id)
+          fail($sformatf("walk sent on id %0d, still held", m_tlb_req_id));
+        if (walks[i].vpn == m_tlb_req_vpn) fail("two walks to one page outstanding");
+      end
       w.id = m_tlb_req_id;
       w.vpn = m_tlb_req_vpn;
       w.asid = m_tlb_req_asid;
@@ -382,12 +388,17 @@ module tb_xlat;
       walks.push_back(w);
       walks_accepted++;
     end
-    // a walk carries the ASID of the cycle it was raised in and then holds it
-    if (m_tlb_req_valid && !(last_req_valid && !last_req_ready) && m_tlb_req_asid != 16'(last_asid))
-      fail("walk raised with another ASID");
+    // a walk carries the ASID of the cycle in which it is first shown, and none is first
+    // shown in a switch cycle or shown at all in the cycle after it
+    if (m_tlb_req_valid && !(last_req_valid && !last_req_ready)) begin
+      if (m_tlb_req_asid != 16'(cur_asid)) fail("walk shown with another ASID");
+      if (s_ctx_switch) fail("walk first shown in a switch cycle");
+    end
+    if (m_tlb_req_valid && last_switch) fail("walk shown in the cycle after a switch");
+    if (m_xreq_valid && s_ctx_switch) fail("request offered in a switch cycle");
     last_req_valid = m_tlb_req_valid;
     last_req_ready = m_tlb_req_ready;
-    last_asid = cur_asid;
+    last_switch = s_ctx_switch;
     if (m_xreq_valid && m_xreq_ready) begin
       n_forwarded++;
       va = {m_xreq_va_line, m_xreq_word, 3'b000};
@@ -421,7 +432,7 @@ module tb_xlat;
       end
     end
     // a notice leaving in the switch cycle belongs to the old context
-    if (m_xnote_valid && !ctx_switch) begin
+    if (m_xnote_valid && !s_ctx_switch) begin
       id = {m_xnote_owner, m_xnote_owner_gen};
       if (!vread_pending[id]) fail($sformatf("notice for a read not pending %0d", id));
       else if (strict && !(overload && m_xnote_reason == `MPF_NOTE_OTHER)) begin
@@ -446,16 +457,16 @@ module tb_xlat;
     @(posedge clk);
     cycle++;
     if (s_ctx_flush) epoch++;
+    if (s_ctx_switch) ctx_gen++;
     #1;
   endtask
 
+  // the port event: the new ASID from this cycle, the new generation from the next
   task automatic context_switch();
-    // the dependence unit raises the pulse with the new generation already visible
-    ctx_gen = ctx_gen + 1'b1;
     cur_asid = (cur_asid + 7) & 16'hffff;
     s_ctx_asid = 16'(cur_asid);
-    asid_of_gen[ctx_gen] = cur_asid;
-    ctx_switch = 1'b1;
+    asid_of_gen[ctx_gen+1'b1] = cur_asid;
+    s_ctx_switch = 1'b1;
     for (int i = 0; i < READS; i++) begin
       if (vread_pending[i]) n_vread_switched++;
       vread_pending[i] = 1'b0;
@@ -482,8 +493,8 @@ module tb_xlat;
     idle_inputs();
     m_xreq_ready = 1'b1;
     repeat (cycles) begin
-      ctx_switch = 1'b0;
-      s_ctx_flush = 1'b0;
+      s_ctx_switch  = 1'b0;
+      s_ctx_flush   = 1'b0;
       tlb_ready_pct = 100;
       drive_tlb();
       step();
@@ -589,7 +600,7 @@ module tb_xlat;
     ctrl_l1_en = 1'b1;
     s_ctx_xlat_en = 1'b1;
     s_ctx_flush = 1'b0;
-    ctx_switch = 1'b0;
+    s_ctx_switch = 1'b0;
     xreq_ready_pct = 100;
     tlb_ready_pct = 100;
     tlb_lat_min = 4;
@@ -604,8 +615,8 @@ module tb_xlat;
   task automatic run_random(input int cycles, input int stale_pct, input int flush_pct,
                             input int switch_pct);
     repeat (cycles) begin
-      ctx_switch  = 1'b0;
-      s_ctx_flush = 1'b0;
+      s_ctx_switch = 1'b0;
+      s_ctx_flush  = 1'b0;
       if ($urandom_range(999) < switch_pct) context_switch();
       if ($urandom_range(999) < flush_pct) s_ctx_flush = 1'b1;
       drive_random(stale_pct);
@@ -890,6 +901,8 @@ module tb_xlat;
     // reset alone with a non-zero ASID; old walks are still answered
     rst_n = 1'b0;
     idle_inputs();
+    last_req_valid = 1'b0;
+    last_switch = 1'b0;
     repeat (3) begin
       drive_tlb();
       #4;
@@ -906,6 +919,241 @@ module tb_xlat;
     drain(200);
     check_balance();
     report("reset_in_mid_traffic");
+  endtask
+
+  // a page that every check passes before and after the next flush
+  function automatic logic [35:0] good_vpn_two_epochs(input int seed);
+    logic [35:0] vpn;
+    for (int i = 0; i < 64; i++) begin
+      vpn = good_vpn(seed + i);
+      epoch++;
+      if (reference(2, {16'd0, vpn, 12'd0}, 1'b1, 3'd0, 12'h801, ctx_gen) == OUT_FWD) begin
+        epoch--;
+        return vpn;
+      end
+      epoch--;
+    end
+    return '0;
+  endfunction
+
+  task automatic idle_step();
+    idle_inputs();
+    drive_tlb();
+    step();
+  endtask
+
+  // rst_n low for some cycles, with the L2 TLB still holding its walks
+  task automatic block_reset(input int cycles, input bit power_on);
+    rst_n = 1'b0;
+    rst_por_n = !power_on;
+    idle_inputs();
+    repeat (cycles) begin
+      drive_tlb();
+      #4;
+      if (m_xreq_valid || m_tlb_req_valid || m_xnote_valid || m_tlb_rsp_ready)
+        fail("output high in reset");
+      @(posedge clk);
+      cycle++;
+      #1;
+    end
+    rst_n = 1'b1;
+    rst_por_n = 1'b1;
+    last_req_valid = 1'b0;
+    last_switch = 1'b0;
+  endtask
+
+  // A walk raised in the cycle before a switch is never shown. A walk shown earlier and
+  // still waiting at the end of the switch cycle is withdrawn and frees its slot.
+  task automatic test_switch_walks();
+    logic [35:0] vpn_a, vpn_b, vpn_c, vpn_d, vpn_e;
+    int both;
+    reset_counts();
+    defaults();
+    strict = 1'b0;
+    tlb_lat_min = 6;
+    tlb_lat_span = 0;
+    vpn_a = good_vpn(5);
+    vpn_b = good_vpn(6);
+    vpn_c = good_vpn(7);
+    // a miss in cycle N raises its walk in N+1, shown in N+2
+    send_direct(vpn_a, 12'h000);
+    drive_tlb();
+    step();
+    idle_step();
+    if (!m_tlb_req_valid) fail("walk not shown two cycles after its miss");
+    drain(30);
+    if (n_forwarded != 1) fail("first candidate not forwarded");
+    // the same with a switch in N+2
+    send_direct(vpn_b, 12'h000);
+    drive_tlb();
+    step();
+    idle_step();
+    context_switch();
+    drive_tlb();
+    step();
+    drain(30);
+    if (walks_accepted != 1)
+      fail($sformatf("%0d walks, the one raised before the switch sent", walks_accepted));
+    if (cnt_total[`MPF_CNT_DROP_STALE] != 1) fail("parked candidate not counted as stale");
+    // a walk left waiting through the switch cycle
+    send_direct(vpn_c, 12'h000);
+    tlb_ready_pct = 0;
+    drive_tlb();
+    step();
+    repeat (4) idle_step();
+    if (!m_tlb_req_valid) fail("walk not waiting");
+    context_switch();
+    drive_tlb();
+    step();
+    s_ctx_switch  = 1'b0;
+    tlb_ready_pct = 100;
+    drain(30);
+    if (walks_accepted != 1) fail("walk left waiting at the switch was sent");
+    if (cnt_total[`MPF_CNT_DROP_STALE] != 2) fail("second parked candidate not counted as stale");
+    // both slots are free again
+    tlb_lat_min = 20;
+    vpn_d = good_vpn(8);
+    vpn_e = good_vpn(9);
+    send_direct(vpn_d, 12'h000);
+    drive_tlb();
+    step();
+    send_direct(vpn_e, 12'h000);
+    drive_tlb();
+    step();
+    both = 0;
+    repeat (10) begin
+      idle_step();
+      if (walks.size() == 2) both = 1;
+    end
+    if (!both) fail("two walks not outstanding after the withdrawal");
+    drain(60);
+    if (n_forwarded != 3) fail($sformatf("forwarded %0d, expected 3", n_forwarded));
+    check_balance();
+    report("switch_walk_raised_or_waiting");
+  endtask
+
+  // a hit waiting in the output register is not offered in the switch cycle
+  task automatic test_switch_output();
+    logic [35:0] vpn;
+    reset_counts();
+    defaults();
+    strict = 1'b0;
+    vpn = good_vpn(10);
+    send_direct(vpn, 12'h040);
+    drive_tlb();
+    step();
+    drain(40);
+    if (n_forwarded != 1) fail("first candidate not forwarded after its walk");
+    send_direct(vpn, 12'h0c0);
+    m_xreq_ready = 1'b0;
+    drive_tlb();
+    step();
+    idle_inputs();
+    drive_tlb();
+    step();
+    if (!m_xreq_valid) fail("hit not held in the output register");
+    context_switch();
+    m_xreq_ready = 1'b1;
+    drive_tlb();
+    step();
+    drain(10);
+    if (n_forwarded != 1) fail("held request forwarded in the switch cycle");
+    if (cnt_total[`MPF_CNT_DROP_STALE] != 1)
+      fail($sformatf("DROP_STALE %0d, expected 1", cnt_total[`MPF_CNT_DROP_STALE]));
+    check_balance();
+    report("switch_withholds_output");
+  endtask
+
+  // A walk the L2 TLB holds across a reset by rst_n alone keeps its slot until its
+  // answer, which is discarded. The page is walked again after that answer.
+  task automatic test_reset_keeps_walk();
+    logic [35:0] vpn_a, vpn_b;
+    int held;
+    reset_counts();
+    defaults();
+    strict = 1'b0;
+    tlb_lat_min = 100000;
+    tlb_lat_span = 0;
+    vpn_a = good_vpn_two_epochs(11);
+    send_direct(vpn_a, 12'h000);
+    drive_tlb();
+    step();
+    repeat (4) idle_step();
+    if (walks.size() != 1) fail("walk not accepted");
+    held = walks.size() > 0 ? int'(walks[0].id) : 0;
+    // the page table changes, then the block alone is reset
+    s_ctx_flush = 1'b1;
+    drive_tlb();
+    step();
+    s_ctx_flush = 1'b0;
+    idle_step();
+    block_reset(3, 1'b0);
+    reset_counts();
+    for (int i = 0; i < READS; i++) vread_pending[i] = 1'b0;
+    tlb_lat_min = 4;
+    vpn_b = good_vpn(90);
+    send_direct(vpn_b, 12'h000);
+    drive_tlb();
+    step();
+    repeat (12) idle_step();
+    if (walks_accepted != 1 || n_forwarded != 1)
+      fail($sformatf(
+           "other page not walked beside the held one: %0d walks, %0d forwarded",
+           walks_accepted,
+           n_forwarded
+           ));
+    // the held page waits for its old walk's answer
+    send_direct(vpn_a, 12'h040);
+    drive_tlb();
+    step();
+    repeat (12) idle_step();
+    foreach (walks[i]) if (walks[i].id == held[0]) walks[i].due = cycle;
+    drain(40);
+    if (cnt_total[`MPF_CNT_DROP_TLB_UNMATCHED] != 1)
+      fail($sformatf("DROP_TLB_UNMATCHED %0d, expected 1", cnt_total[`MPF_CNT_DROP_TLB_UNMATCHED]));
+    if (n_forwarded != 2) fail($sformatf("forwarded %0d, expected 2", n_forwarded));
+    check_balance();
+    report("reset_keeps_walk_reserved");
+  endtask
+
+  // the power-on reset, with the L2 TLB empty, frees every slot
+  task automatic test_power_on_reset();
+    logic [35:0] vpn_a, vpn_b, vpn_c;
+    int both;
+    reset_counts();
+    defaults();
+    strict = 1'b0;
+    tlb_lat_min = 100000;
+    tlb_lat_span = 0;
+    vpn_a = good_vpn(13);
+    send_direct(vpn_a, 12'h000);
+    drive_tlb();
+    step();
+    repeat (4) idle_step();
+    block_reset(2, 1'b0);
+    walks.delete();
+    block_reset(2, 1'b1);
+    reset_counts();
+    for (int i = 0; i < READS; i++) vread_pending[i] = 1'b0;
+    tlb_lat_min = 20;
+    vpn_b = good_vpn(14);
+    vpn_c = good_vpn(15);
+    send_direct(vpn_b, 12'h000);
+    drive_tlb();
+    step();
+    send_direct(vpn_c, 12'h000);
+    drive_tlb();
+    step();
+    both = 0;
+    repeat (10) begin
+      idle_step();
+      if (walks.size() == 2) both = 1;
+    end
+    if (!both) fail("two walks not outstanding after the power-on reset");
+    drain(60);
+    if (n_forwarded != 2) fail($sformatf("forwarded %0d, expected 2", n_forwarded));
+    check_balance();
+    report("power_on_reset_frees_slots");
   endtask
 
   initial begin
@@ -930,6 +1178,7 @@ module tb_xlat;
     repeat (4) @(posedge clk);
     #1;
     rst_n = 1'b1;
+    rst_por_n = 1'b1;
 
     test_latency();
     test_one_walk_per_page();
@@ -943,6 +1192,10 @@ module tb_xlat;
     test_random_stress("random_overload_flush_switch", 4, 3);
     test_reset_midtraffic();
     test_xlat_off_withdraw();
+    test_switch_walks();
+    test_switch_output();
+    test_reset_keeps_walk();
+    test_power_on_reset();
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
