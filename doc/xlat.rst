@@ -269,19 +269,26 @@ in flight.
 
 There are ``MPF_WALKS`` (2) walk slots, and the slot number is
 ``m_tlb_req_id``. In each cycle the oldest NEED entry that is not blocked takes
-the lowest free slot, and every NEED entry of the same VPN moves to WAIT on
-that slot. The request is held in a register, with ``s_ctx_asid`` captured
-when it is raised, and stays stable until ``m_tlb_req_ready``. The slot is
-busy from that cycle until its answer returns. No walk is raised in the cycle
-of a context switch or TLB flush.
+the lowest slot that is neither busy nor reserved (`Reset`_), and every NEED
+entry of the same VPN moves to WAIT on that slot. The request is raised into a
+register, with ``s_ctx_asid`` captured, and is shown on ``m_tlb_req`` from the
+next cycle until ``m_tlb_req_ready``. Because the ASID changes only with a
+context switch and a walk is never first shown in a switch cycle, the captured
+ASID is the one of the cycle in which the walk is first shown. The slot is busy
+from the cycle the walk is raised until its answer returns. No walk is raised
+in the cycle of a context switch or TLB flush.
 
 An answer is matched on ``m_tlb_rsp_id``, the echoed VPN and ASID, and a slot
 whose request has already been accepted. It is live when the slot is not
 stale and no flush or switch is being taken in that cycle. A live answer
 fills the micro-TLB and moves the WAIT entries of that slot to DONE. Every
 other answer is counted as ``DROP_TLB_UNMATCHED``. A matching answer frees its
-slot even when it is stale. ``m_tlb_rsp_ready`` is high in every cycle outside
-reset.
+slot even when it is stale, and the answer to a reserved slot frees the
+reservation. ``m_tlb_rsp_ready`` is high in every cycle outside reset.
+
+A NEED entry is blocked while a stale walk or a reserved slot holds its VPN,
+so the walks that the L2 TLB holds are always to distinct pages. The entry
+gets its walk after that answer.
 
 At the head of the miss queue a DONE entry is replayed. When translation is
 disabled it is dropped (``DROP_XLAT_OFF``), a fault entry is dropped
@@ -299,12 +306,14 @@ The output register drives ``m_xreq_*``. The fields are the request type,
 ``pf_id`` (0 for value reads), ``gen``, ``tgen`` (the translation generation
 in force when the request was loaded), and ``owner`` and ``owner_gen`` (0 for
 prefetches). The payload never changes while the request waits. ``m_xreq_valid``
-is the register's valid bit gated by ``gen == ctx_gen``, ``tgen == m_tgen``
-and ``s_ctx_xlat_en``, so a request that goes stale while it waits, or that
-waits while translation is off, falls without a handshake and is dropped at
-the next edge. It is counted as ``DROP_STALE`` when its generation is old, as
-``DROP_TLB_STALE`` when only its translation generation is old, and as
-``DROP_XLAT_OFF`` otherwise. A value read dropped here gets notice ``OTHER``.
+is the register's valid bit gated by ``gen == ctx_gen``, by ``s_ctx_switch``
+low, by ``tgen == m_tgen`` and by ``s_ctx_xlat_en``, so a request that goes
+stale while it waits, that waits in a switch cycle, or that waits while
+translation is off, falls without a handshake and is dropped at the next edge.
+It is counted as ``DROP_STALE`` when its generation is old or the cycle is a
+switch cycle, as ``DROP_TLB_STALE`` when only its translation generation is
+old, and as ``DROP_XLAT_OFF`` otherwise. A value read dropped here gets notice
+``OTHER``, except in a switch cycle.
 
 Drop notices
 ------------
@@ -314,8 +323,9 @@ takes up to four per cycle (queue entry, check, replay, output). Every notice
 belongs to a value read held in the unit (four in the value-read queue, four
 in the miss queue, one in the output register) or arriving in that cycle, and
 one leaves in every cycle the queue is not empty. Ten entries therefore never
-overflow, and the checker asserts it. The notice queue is cleared on a context
-switch.
+overflow, and the checker asserts it. No notice is queued in a switch cycle,
+and the notice queue is cleared at its end. A notice leaving in the switch
+cycle belongs to the old context.
 
 TLB flush
 ---------
@@ -344,32 +354,83 @@ TLB flush by the unchanged ``m_tgen``. The micro-TLB and the walks are kept.
 Context switch
 --------------
 
-``ctx_switch`` is high in the first cycle of the new generation. In that cycle
-nothing is checked, replayed or walked. At its end the four candidate queues,
-the miss queue, the micro-TLB and the notice queue are cleared, and the walk
-slots are marked stale. Arrivals of that cycle are kept. A walk request already
-raised stays on ``m_tlb_req`` until it is accepted, with its old ASID, and its
-answer is discarded. Value reads cleared here get no notice, since
-``mpf_chase`` is cleared by the same pulse.
+The unit takes ``s_ctx_switch`` from the port and acts on it in the cycle in
+which it is high (the switch cycle, S). ``ctx_gen`` from ``mpf_dep`` still
+holds the old generation in S and the new one from S+1. Everything the unit
+holds or receives in S is of the old generation.
+
+.. list-table:: Context switch, cycle by cycle
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Effect
+   * - S-1
+     - A walk raised here would first be shown in S, with the ASID of S-1.
+   * - S
+     - Nothing is checked, replayed or raised as a walk, and no notice is
+       queued. ``m_xreq_valid`` is low. A walk raised in S-1 is not shown. A
+       walk shown before S stays on ``m_tlb_req`` and can transfer, with the
+       ASID it was first shown with. A walk answer is discarded
+       (``DROP_TLB_UNMATCHED``) and frees its slot.
+   * - end of S
+     - The four candidate queues, the miss queue, the micro-TLB and the notice
+       queue are cleared, and arrivals of S are kept. The output register is
+       dropped. A walk request that did not transfer in S is withdrawn and
+       frees its slot, and the walks the L2 TLB holds are marked stale.
+   * - S+1 on
+     - ``m_tlb_req_valid`` is low in S+1. Candidates of the old generation,
+       those kept from S included, fail check 1. Answers to stale walks are
+       discarded, counted as ``DROP_TLB_UNMATCHED`` and free their slots.
+
+Value reads cleared or dropped in S get no notice, since ``mpf_chase`` clears
+its entries with the switch.
 
 Every cleared candidate is counted as ``DROP_STALE``. Up to 20 can be cleared
 at once, more than one counter increment holds, so the count goes into a
 backlog that is emitted at up to five per cycle in the following cycles.
+
+``s_ctx_switch`` has the 500 ps input budget of every port, so it enters late
+in the cycle: it gates the candidate valid after the source priority, the
+replay, the walk raise, the output valid and one notice lane, and it selects
+the clear of the queues and the backlog sum.
 
 Reset
 -----
 
 Every valid output (``m_xreq_valid``, ``m_tlb_req_valid``, ``m_xnote_valid``)
 and ``m_tlb_rsp_ready`` is gated by ``rst_n``, so they are low in every reset
-cycle, including the first. After reset the walk slots are free, and an answer
-to a walk sent before the reset matches nothing and is discarded.
+cycle, including the first. ``rst_n`` resets all other control state except
+one reserve bit per walk slot.
+
+A reset by ``rst_n`` alone can come while the L2 TLB holds walks of the unit,
+and it answers them after the reset. In each reset cycle a slot whose walk the
+L2 TLB accepted and has not answered is marked reserved. The slot's VPN and
+ASID are kept with it. A reserved slot takes no walk, and a miss to its page
+waits (`Walks and the miss queue`_). Its answer is matched on id, VPN and ASID,
+discarded, counted as ``DROP_TLB_UNMATCHED``, and clears the reserve bit. A
+walk that was raised but not accepted when the reset came reserves nothing.
+``rst_por_n`` clears the reserve bits and is required low with ``rst_n`` at
+power-on, when the L2 TLB holds no walk.
+
+.. list-table:: Reset inputs
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Port
+     - Clears
+   * - ``rst_n``
+     - All control state but the walk slot reserve bits
+   * - ``rst_por_n``
+     - The walk slot reserve bits
 
 Interface requirements
 ----------------------
 
-* The L2 TLB must answer every walk it accepts, in any order. A walk slot is
-  reused only after its answer, so a walk that is never answered holds its
-  slot.
+* The L2 TLB must answer every walk it accepts, in any order, also across a
+  reset by ``rst_n`` alone. A walk slot is reused only after its answer, so a
+  walk that is never answered holds its slot.
+* The L2 TLB holds a response while ``m_tlb_rsp_ready`` is low.
 * The ASID is expected to change only together with a context switch. The
   micro-TLB is not tagged with the ASID.
 
@@ -432,9 +493,16 @@ check results it reads (``gen_ok``, ``enable_ok``, ``canon_ok``, ``page_ok``,
        queue, notice queue never drops and stays within depth, stale backlog
        bounded
    * - Walks
-     - Request stable while waiting, ASID of the cycle it was raised, never
-       on a busy id (at most two), never to the VPN of the other outstanding
-       walk (shadowed from the ports)
+     - Request stable while waiting unless withdrawn in a switch cycle, ASID
+       of the cycle it is first shown, never on a busy or reserved id (at most
+       two), never to the VPN of the other outstanding walk (shadowed from the
+       ports, the shadow kept across ``rst_n`` and cleared by ``rst_por_n``)
+   * - Context switch
+     - No walk raised or first shown in a switch cycle, none shown in the
+       cycle after it, no ``m_xreq_valid`` in it
+   * - Reserved slots
+     - A slot is never both busy and reserved, and no walk is raised on a
+       reserved slot
    * - Value reads
      - Exactly one request or notice per value read of the current
        generation, never both, never for a read not pending. Reads are told
@@ -450,7 +518,11 @@ Verilator, assertions on and random initial state, and prints one line per
 test and a final ``N passed, N failed`` line (``SEED`` selects the seed, 1 by
 default). The testbench holds its own model of the checks and of per-ASID,
 per-flush page tables, and an L2 TLB model that answers walks after a random
-delay in any order, with occasional unmatched answers. Every forwarded request
+delay in any order, with occasional unmatched answers, and holds its answers
+while ``rst_n`` is low. The model fails a walk sent on an id or to a page it
+still holds. Context switches follow the port timing (the new ASID in the
+switch cycle, the new generation from the next cycle), and the testbench
+checks the switch rules of `Context switch`_ at the ports. Every forwarded request
 is matched to an injected candidate and its physical line and permission are
 checked against the page table. Every candidate is either forwarded or found
 in exactly one counter, and every value read is answered. Without overload the
@@ -483,6 +555,21 @@ counters must equal the model's reasons exactly.
      - A hit held in the output register by a low ``m_xreq_ready`` when
        ``s_ctx_xlat_en`` falls is withdrawn and counted as ``DROP_XLAT_OFF``,
        ``m_flush`` is high for one cycle and ``m_tgen`` does not move
+   * - ``switch_walk_raised_or_waiting``
+     - A walk raised in the cycle before a switch is never shown, a walk left
+       waiting through the switch cycle is withdrawn, both candidates count as
+       ``DROP_STALE``, and both slots take walks afterwards
+   * - ``switch_withholds_output``
+     - A hit held in the output register is not offered in the switch cycle
+       and counts as ``DROP_STALE``
+   * - ``reset_keeps_walk_reserved``
+     - A walk held by the L2 TLB across a flush and a reset by ``rst_n``
+       alone keeps its id, the other page walks on the other id, the held
+       page waits, the old answer counts as ``DROP_TLB_UNMATCHED``, and the
+       page is forwarded with its new translation
+   * - ``power_on_reset_frees_slots``
+     - A reset with ``rst_por_n`` low, with the L2 TLB empty, frees a
+       reserved slot, so two walks are outstanding again
 
 Synthesis
 ---------
