@@ -581,29 +581,36 @@ flow flattens the modules under its size threshold, so ``mpf_xlat_arb`` and
 ``mpf_xlat_check`` are mapped together with ``mpf_xlat`` while the queues,
 the micro-TLB and the miss queue are mapped on their own. The second column
 is the RTL with the direct candidate flags and before the split into
-``mpf_xlat_arb`` and ``mpf_xlat_check``, the third is the RTL after it.
+``mpf_xlat_arb`` and ``mpf_xlat_check``, the third is the RTL after it, and
+the fourth is the RTL that takes ``s_ctx_switch`` from the port and reserves
+walk slots across a reset by ``rst_n`` alone.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 24 24 24
+   :widths: 28 18 18 18 18
 
    * - Figure
      - ``70806ef``, flattened
      - ``df59cc8``
      - ``b673dea``
+     - ``686ce22``
    * - Standard cells
      - 19,206
      - 20,734
      - 20,441
+     - 20,984
    * - Area (um2)
      - 2,723.8
      - 3,109.1
      - 2,919.8
+     - 2,974.6
    * - Worst setup slack (ps)
      - +545
      - +452
      - +326
+     - +448
    * - Total negative slack (ps)
+     - 0
      - 0
      - 0
      - 0
@@ -611,16 +618,20 @@ is the RTL with the direct candidate flags and before the split into
      - +1,143
      - +653
      - +620
+     - +688
    * - Yosys CPU time (s)
      - 135
      - 69
      - 77
+     - not recorded
 
-In both hierarchical runs the worst endpoints are the notice queue entries,
+In the hierarchical runs the worst endpoints are the notice queue entries,
 reached from an input port with its 500 ps budget (``s_vread_valid`` in the
-second run, ``s_direct_valid[1]`` in the third). The worst
+second run, ``s_direct_valid[1]`` in the third and fourth). In the netlist of
+the fourth run the worst path from ``s_ctx_switch`` has +1,122 ps and the
+worst from ``rst_por_n`` +1,947 ps. The worst
 register-to-register path runs from a candidate queue count through the head
 valid, the source priority and the candidate select into the micro-TLB
 compare, the hit reduction, the check outcome and the notice queue. The split
-does not change the logic, and the differences between the last two columns
-were not traced.
+does not change the logic, and the differences between the last three
+columns were not traced.
