@@ -25,6 +25,7 @@ asserted alone, while the L2 and the L2 TLB go on running. ``rst_por_n`` is
 the power-on reset. It must be low in every cycle in which ``rst_n`` is low
 at power-on, and it may be low only while the L2 and the L2 TLB hold no
 request of the block. Both resets are synchronous and active low.
+``rst_por_n`` low while ``rst_n`` is high clears only the reservations below.
 
 A reset by ``rst_n`` alone keeps one piece of state: the walk slots and
 read-table entries whose request the L2 TLB or the L2 accepted and has not
@@ -215,7 +216,8 @@ payload stable until it transfers, except for the withdrawal described under
    * - ``m_tlb_req_asid``
      - out
      - 16
-     - ASID of the walk (``s_ctx_asid`` when sent).
+     - ASID of the walk (``s_ctx_asid`` in the cycle in which the walk is
+       first presented).
    * - ``m_tlb_rsp_valid``
      - in
      - 1
@@ -701,7 +703,9 @@ and parks the candidate in the miss queue, which replays in arrival order
 while hits go on. A walk response that does not match a live walk by id, VPN
 and ASID, or that belongs to an older TLB or context generation, is discarded
 (``DROP_TLB_UNMATCHED``). The L2 TLB must answer every walk it accepts,
-because a walk slot is reused only after its answer. The ASID may change only
+because a walk slot is reused only after its answer. A slot reserved across a
+reset by ``rst_n`` alone counts as outstanding, and a miss to its page waits
+for its answer before it sends a walk of its own. The ASID may change only
 together with a context switch, since the micro-TLB holds translations of one
 ASID.
 
@@ -860,12 +864,22 @@ then:
   free their entries. This holds for every answer from the cycle after the
   event on.
 
-Every unit acts on ``s_ctx_switch`` in the cycle in which it is high. In that
-cycle no request enters the output queue and no walk is started. A walk
-already presented on ``m_tlb_req`` can still transfer in that cycle, with the
-ASID it was presented with (``m_tlb_req_asid`` holds the ASID of the cycle in
-which the walk was first presented). From the cycle after the event no walk
-or request of the old generation is presented.
+The switch takes effect at the request and walk ports in the cycle in which
+``s_ctx_switch`` is high (cycle S):
+
+* In cycle S no request enters the output queue, and no walk is first
+  presented on ``m_tlb_req``. A walk presented before S can still transfer in
+  S, with the ASID it was presented with (``m_tlb_req_asid`` holds the ASID of
+  the cycle in which the walk was first presented). A walk that has not
+  transferred by the end of S is withdrawn, and ``m_tlb_req_valid`` is low in
+  cycle S + 1.
+* A walk answer in cycle S or later, for a walk accepted before the end of S,
+  is discarded and counted (``DROP_TLB_UNMATCHED``).
+* From cycle S + 1 no walk or request of the old generation is presented.
+
+The dependence, stride, link and chase units see the switch one cycle later,
+in S + 1. Candidates of the old generation that they still send in S + 1 are
+dropped at the checks and counted (``DROP_STALE``).
 
 The stride table, the link table and the chain-select bits are kept. Nothing
 derived from retire traffic before the switch issues after it.
