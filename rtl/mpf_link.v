@@ -177,9 +177,9 @@ module mpf_link (
   wire [L*SEQ_W-1:0] ob_op_seq;
   wire [      L-1:0] ob_op_lane;
   wire [      L-1:0] ob_op_group;
+  wire [   L*TW-1:0] ob_op_stamp;
   wire [L*(N+1)-1:0] ob_cand;
   wire [    L*S-1:0] ob_sel_valid;
-  wire [ L*S*TW-1:0] ob_sel_stamp;
   wire [ L*S*HW-1:0] ob_sel_cons_hash;
   wire [ L*S*VW-1:0] ob_sel_va;
   wire [L*(N+1)-1:0] ob_remove;
@@ -209,9 +209,9 @@ module mpf_link (
       .op_seq        (ob_op_seq),
       .op_lane       (ob_op_lane),
       .op_group      (ob_op_group),
+      .op_stamp      (ob_op_stamp),
       .cand_vec      (ob_cand),
       .sel_valid     (ob_sel_valid),
-      .sel_stamp     (ob_sel_stamp),
       .sel_cons_hash (ob_sel_cons_hash),
       .sel_va        (ob_sel_va),
       .remove        (ob_remove),
@@ -495,9 +495,9 @@ module mpf_link (
           .ob_op_seq           (ob_op_seq[g*SEQ_W+:SEQ_W]),
           .ob_op_lane          (ob_op_lane[g]),
           .ob_op_group         (ob_op_group[g]),
+          .ob_op_stamp         (ob_op_stamp[g*TW+:TW]),
           .ob_cand             (ob_cand[g*(N+1)+:N+1]),
           .ob_sel_valid        (ob_sel_valid[g*S+:S]),
-          .ob_sel_stamp        (ob_sel_stamp[g*S*TW+:S*TW]),
           .ob_sel_cons_hash    (ob_sel_cons_hash[g*S*HW+:S*HW]),
           .ob_sel_va           (ob_sel_va[g*S*VW+:S*VW]),
           .ob_remove           (ob_remove[g*(N+1)+:N+1]),

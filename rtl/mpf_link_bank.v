@@ -40,18 +40,18 @@ module mpf_link_bank #(
     input wire [`MPF_REC_LANES*`MPF_STRIDE_W-1:0] s_verdict_stride,
 
     // observation buffer
-    output wire                                    ob_op_valid,
-    output wire                                    ob_op_current,
-    output wire [                 `MPF_HASH_W-1:0] ob_op_hash,
-    output wire [                       SEQ_W-1:0] ob_op_seq,
-    output wire                                    ob_op_lane,
-    output wire                                    ob_op_group,
-    input  wire [               `MPF_OB_ENTRIES:0] ob_cand,
-    input  wire [             `MPF_LINK_SLOTS-1:0] ob_sel_valid,
-    input  wire [`MPF_LINK_SLOTS*`MPF_STAMP_W-1:0] ob_sel_stamp,
-    input  wire [ `MPF_LINK_SLOTS*`MPF_HASH_W-1:0] ob_sel_cons_hash,
-    input  wire [   `MPF_LINK_SLOTS*`MPF_VA_W-1:0] ob_sel_va,
-    output wire [               `MPF_OB_ENTRIES:0] ob_remove,
+    output wire                                   ob_op_valid,
+    output wire                                   ob_op_current,
+    output wire [                `MPF_HASH_W-1:0] ob_op_hash,
+    output wire [                      SEQ_W-1:0] ob_op_seq,
+    output wire                                   ob_op_lane,
+    output wire                                   ob_op_group,
+    output wire [               `MPF_STAMP_W-1:0] ob_op_stamp,
+    input  wire [              `MPF_OB_ENTRIES:0] ob_cand,
+    input  wire [            `MPF_LINK_SLOTS-1:0] ob_sel_valid,
+    input  wire [`MPF_LINK_SLOTS*`MPF_HASH_W-1:0] ob_sel_cons_hash,
+    input  wire [  `MPF_LINK_SLOTS*`MPF_VA_W-1:0] ob_sel_va,
+    output wire [              `MPF_OB_ENTRIES:0] ob_remove,
 
     output wire [`MPF_LINK_BANK_ENTRIES-1:0] entry_valid,
 
@@ -255,6 +255,7 @@ module mpf_link_bank #(
   assign ob_op_seq = s2_seq_reg;
   assign ob_op_lane = s2_lane_reg;
   assign ob_op_group = s2_bypass_reg;
+  assign ob_op_stamp = s2_last_stamp;
 
   wire [   S-1:0] obs_apply;
   wire [S*HW-1:0] obs_hash;
@@ -271,7 +272,6 @@ module mpf_link_bank #(
       .self_stamp      (s2_self_stamp),
       .ob_cand         (ob_cand),
       .ob_sel_valid    (ob_sel_valid),
-      .ob_sel_stamp    (ob_sel_stamp),
       .ob_sel_cons_hash(ob_sel_cons_hash),
       .ob_sel_va       (ob_sel_va),
       .obs_apply       (obs_apply),

@@ -22,17 +22,17 @@ module mpf_link_ob #(
     input  wire [            `MPF_REC_LANES-1:0] look_queued,
 
     // selection for the op in each bank's second stage
-    input  wire [                             `MPF_REC_LANES-1:0] op_valid,
-    input  wire [                             `MPF_REC_LANES-1:0] op_current,
-    input  wire [                 `MPF_REC_LANES*`MPF_HASH_W-1:0] op_hash,
-    input  wire [                       `MPF_REC_LANES*SEQ_W-1:0] op_seq,
-    input  wire [                             `MPF_REC_LANES-1:0] op_lane,
-    input  wire [                             `MPF_REC_LANES-1:0] op_group,
-    output wire [         `MPF_REC_LANES*(`MPF_OB_ENTRIES+1)-1:0] cand_vec,
-    output wire [             `MPF_REC_LANES*`MPF_LINK_SLOTS-1:0] sel_valid,
-    output wire [`MPF_REC_LANES*`MPF_LINK_SLOTS*`MPF_STAMP_W-1:0] sel_stamp,
-    output wire [ `MPF_REC_LANES*`MPF_LINK_SLOTS*`MPF_HASH_W-1:0] sel_cons_hash,
-    output wire [   `MPF_REC_LANES*`MPF_LINK_SLOTS*`MPF_VA_W-1:0] sel_va,
+    input  wire [                            `MPF_REC_LANES-1:0] op_valid,
+    input  wire [                            `MPF_REC_LANES-1:0] op_current,
+    input  wire [                `MPF_REC_LANES*`MPF_HASH_W-1:0] op_hash,
+    input  wire [                      `MPF_REC_LANES*SEQ_W-1:0] op_seq,
+    input  wire [                            `MPF_REC_LANES-1:0] op_lane,
+    input  wire [                            `MPF_REC_LANES-1:0] op_group,
+    input  wire [               `MPF_REC_LANES*`MPF_STAMP_W-1:0] op_stamp,
+    output wire [        `MPF_REC_LANES*(`MPF_OB_ENTRIES+1)-1:0] cand_vec,
+    output wire [            `MPF_REC_LANES*`MPF_LINK_SLOTS-1:0] sel_valid,
+    output wire [`MPF_REC_LANES*`MPF_LINK_SLOTS*`MPF_HASH_W-1:0] sel_cons_hash,
+    output wire [  `MPF_REC_LANES*`MPF_LINK_SLOTS*`MPF_VA_W-1:0] sel_va,
 
     // entries used or purged by the ops
     input wire [`MPF_REC_LANES*(`MPF_OB_ENTRIES+1)-1:0] remove,
@@ -116,10 +116,26 @@ module mpf_link_ob #(
   end
   assign look_has = look_has_c;
 
-  // candidates and newest-first selection
+  // entries of one stamp; with the hash compare of the candidates this is the
+  // instance, and it comes from the registers alone, so the late entry stamp of
+  // the op enters the selection only after the ranks
+  reg [N-1:0] same_stamp[0:N-1];
+  always @(*) begin : p_same_stamp
+    integer i;
+    integer j;
+
+    for (i = 0; i < N; i = i + 1) begin
+      for (j = 0; j < N; j = j + 1) begin
+        same_stamp[i][j] = prod_stamp_reg[i] == prod_stamp_reg[j];
+      end
+    end
+  end
+
+  // candidates and newest-first selection among those of the entry's stamp
   reg [C*L-1:0] cand_c;
+  reg [N*L-1:0] stamp_hit;
+  reg [L-1:0] group_hit;
   reg [S*L-1:0] sel_valid_c;
-  reg [TW*S*L-1:0] sel_stamp_c;
   reg [HW*S*L-1:0] sel_cons_c;
   reg [VW*S*L-1:0] sel_va_c;
   reg [SEQ_W-1:0] age;
@@ -138,8 +154,9 @@ module mpf_link_ob #(
     integer k;
 
     cand_c = {(C * L) {1'b0}};
+    stamp_hit = {(N * L) {1'b0}};
+    group_hit = {L{1'b0}};
     sel_valid_c = {(S * L) {1'b0}};
-    sel_stamp_c = {(TW * S * L) {1'b0}};
     sel_cons_c = {(HW * S * L) {1'b0}};
     sel_va_c = {(VW * S * L) {1'b0}};
     age = {SEQ_W{1'b0}};
@@ -155,15 +172,17 @@ module mpf_link_ob #(
             !(stale_reg[i] && op_current[b]);
         cand_c[b*C+i] = op_valid[b] && valid_reg[i] && visible &&
             prod_hash_reg[i] == op_hash[b*HW+:HW];
+        stamp_hit[b*N+i] = prod_stamp_reg[i] == op_stamp[b*TW+:TW];
       end
       cand_c[b*C+N] = op_valid[b] && op_group[b] && op_lane[b] && stg_valid[0] &&
           stg_prod_hash[0+:HW] == op_hash[b*HW+:HW];
+      group_hit[b] = cand_c[b*C+N] && stg_prod_stamp[0+:TW] == op_stamp[b*TW+:TW];
     end
 
     // bank b takes only ops with hash bit 0 equal to b, so an entry is a
     // candidate of that one bank at most and one rank serves both
     for (i = 0; i < N; i = i + 1) begin
-      younger = (prod_hash_reg[i][0] ? cand_c[C+:N] : cand_c[0+:N]) & older[i];
+      younger = (prod_hash_reg[i][0] ? cand_c[C+:N] : cand_c[0+:N]) & older[i] & same_stamp[i];
       rank = 5'd0;
       for (j = 0; j < N; j = j + 1) begin
         rank = rank + {4'd0, younger[j]};
@@ -175,22 +194,20 @@ module mpf_link_ob #(
 
     for (b = 0; b < L; b = b + 1) begin
       // the same-group entry is the newest
-      sel_valid_c[b*S] = cand_c[b*C+N];
-      sel_stamp_c[(b*S)*TW+:TW] = {TW{cand_c[b*C+N]}} & stg_prod_stamp[0+:TW];
-      sel_cons_c[(b*S)*HW+:HW] = {HW{cand_c[b*C+N]}} & stg_cons_hash[0+:HW];
-      sel_va_c[(b*S)*VW+:VW] = {VW{cand_c[b*C+N]}} & stg_va[0+:VW];
+      sel_valid_c[b*S] = group_hit[b];
+      sel_cons_c[(b*S)*HW+:HW] = {HW{group_hit[b]}} & stg_cons_hash[0+:HW];
+      sel_va_c[(b*S)*VW+:VW] = {VW{group_hit[b]}} & stg_va[0+:VW];
 
       for (i = 0; i < N; i = i + 1) begin
         // the same-group entry moves every rank up by one; it selects late
         // because it depends on the record registers and the generation
-        at_rank[0] = cand_c[b*C+i] && !cand_c[b*C+N] && rank_is[i][0];
+        at_rank[0] = cand_c[b*C+i] && stamp_hit[b*N+i] && !group_hit[b] && rank_is[i][0];
         for (k = 1; k < S; k = k + 1) begin
-          at_rank[k] = cand_c[b*C+i] && (cand_c[b*C+N] ? rank_is[i][k-1] : rank_is[i][k]);
+          at_rank[k] = cand_c[b*C+i] && stamp_hit[b*N+i] &&
+              (group_hit[b] ? rank_is[i][k-1] : rank_is[i][k]);
         end
         for (k = 0; k < S; k = k + 1) begin
           sel_valid_c[b*S+k] = sel_valid_c[b*S+k] | at_rank[k];
-          sel_stamp_c[(b*S+k)*TW+:TW] = sel_stamp_c[(b*S+k)*TW+:TW] |
-              ({TW{at_rank[k]}} & prod_stamp_reg[i]);
           sel_cons_c[(b*S+k)*HW+:HW] = sel_cons_c[(b*S+k)*HW+:HW] |
               ({HW{at_rank[k]}} & cons_hash_reg[i]);
           sel_va_c[(b*S+k)*VW+:VW] = sel_va_c[(b*S+k)*VW+:VW] | ({VW{at_rank[k]}} & va_reg[i]);
@@ -201,7 +218,6 @@ module mpf_link_ob #(
 
   assign cand_vec = cand_c;
   assign sel_valid = sel_valid_c;
-  assign sel_stamp = sel_stamp_c;
   assign sel_cons_hash = sel_cons_c;
   assign sel_va = sel_va_c;
 

@@ -287,8 +287,6 @@ module mpf_link_update #(
             if (q[s][a] >= Q_PREDICT) begin
               any_recognized = 1'b1;
             end
-          end else if (!new_ok[s][a]) begin
-            q_next = {QW{1'b0}};
           end else begin
             q_next = (q[s][a] == {QW{1'b0}}) ? {QW{1'b0}} : q[s][a] - 2'd1;
           end

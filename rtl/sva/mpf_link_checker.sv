@@ -50,30 +50,40 @@ module mpf_link_checker #(
   localparam integer BW = `MPF_BETA_W;
   localparam [BW-1:0] UNUSABLE = {1'b1, {(BW - 1) {1'b0}}};
 
-  // an unusable beta always carries Q = 0
+  // the marker is stored on a mismatch, which leaves Q at 2 or below, and it
+  // never matches, so a marker beta never carries Q = 3
   function automatic logic unusable_ok(input logic [ENTRY_W-1:0] entry);
     unusable_ok = 1'b1;
     for (int s = 0; s < `MPF_LINK_SLOTS; s++) begin
       for (int a = 0; a < `MPF_ALPHAS; a++) begin
         if (entry[E_SLOTS+s*SLOT_W+1+`MPF_HASH_W+a*(BW+2)+:BW] == UNUSABLE &&
-            entry[E_SLOTS+s*SLOT_W+1+`MPF_HASH_W+a*(BW+2)+BW+:2] != 2'd0) begin
+            entry[E_SLOTS+s*SLOT_W+1+`MPF_HASH_W+a*(BW+2)+BW+:2] == 2'd3) begin
           unusable_ok = 1'b0;
         end
       end
     end
   endfunction
 
-  // an update moves Q by one step at most, or clears it
+  // an update moves Q by one step at most; only a slot taken for a new
+  // consumer starts again at Q = 0
   function automatic logic q_step_ok(input logic [ENTRY_W-1:0] entry_old,
                                      input logic [ENTRY_W-1:0] entry_new);
     logic [1:0] q_old;
     logic [1:0] q_new;
+    logic kept;
+    logic taken;
     q_step_ok = 1'b1;
     for (int s = 0; s < `MPF_LINK_SLOTS; s++) begin
+      kept = entry_old[E_SLOTS+s*SLOT_W] &&
+          entry_old[E_SLOTS+s*SLOT_W+1+:`MPF_HASH_W] == entry_new[E_SLOTS+s*SLOT_W+1+:`MPF_HASH_W];
+      taken = entry_new[E_SLOTS+s*SLOT_W] && !kept;
       for (int a = 0; a < `MPF_ALPHAS; a++) begin
         q_old = entry_old[E_SLOTS+s*SLOT_W+1+`MPF_HASH_W+a*(BW+2)+BW+:2];
         q_new = entry_new[E_SLOTS+s*SLOT_W+1+`MPF_HASH_W+a*(BW+2)+BW+:2];
-        if (q_new != 2'd0 && q_new != q_old && q_new != q_old + 2'd1 && q_new != q_old - 2'd1) begin
+        if (kept && (int'(q_new) > int'(q_old) + 1 || int'(q_new) < int'(q_old) - 1)) begin
+          q_step_ok = 1'b0;
+        end
+        if (taken && q_new != 2'd0) begin
           q_step_ok = 1'b0;
         end
       end

@@ -207,9 +207,10 @@ class Model {
     bool pred_self[kSlots] = {};
 
     if (hit) {
+      // the observations of the entry's stamp, own first and then newest, four at most
       std::vector<Obs> applied;
       int applied_ob = 0;
-      for (size_t c = 0; c < cands.size() && c < (size_t)kSlots; c++)
+      for (size_t c = 0; c < cands.size() && applied.size() < (size_t)kSlots; c++)
         if (cands[c].prod_stamp == e.stamp) {
           applied.push_back(cands[c]);
           applied_ob += from_ob[c];
@@ -286,12 +287,9 @@ class Model {
           if (equal[s][a]) {
             if (old[s].q[a] >= 2) any_recognized = true;
             n.q[a] = std::min(old[s].q[a] + 1, 3);
-          } else if (!ok) {
-            n.q[a] = 0;
-            n.beta[a] = kUnusable;
           } else {
             n.q[a] = std::max(old[s].q[a] - 1, 0);
-            n.beta[a] = int64_t(bi);
+            n.beta[a] = ok ? int64_t(bi) : kUnusable;
           }
         }
         if (is_new) {

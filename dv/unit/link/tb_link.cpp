@@ -504,6 +504,121 @@ static int test_beta48(Bench &bench) {
   return c.fails;
 }
 
+// a beta_i out of the 48-bit range is a mismatch: Q 3 -> 2 with the marker,
+// then 2 -> 1 with the true beta, 1 -> 2, and the slot predicts again
+static int test_beta_range(Bench &bench) {
+  Check c{"out-of-range beta_i decrements Q"};
+  Config cfg = base_config();
+  bench.reset(cfg);
+  Model m;
+  m.cfg = cfg;
+  Program p;
+  const uint64_t beta = 16;
+  const uint64_t garbage = 0xf1bbcdcba182093dull;
+  const int garbage_at = 20;
+  const int end = 30;
+  auto v = [](int i) { return uint64_t(0x100000 + 0x1000 * i); };
+  for (int i = 0; i < end; i++) {
+    uint16_t s = p.producer(P, 0x9000 + 8 * i, i == garbage_at ? garbage : v(i));
+    p.cycle();
+    p.consumer(C, v(i) + beta, P, s);
+    p.gap(2);
+  }
+  feed(m, p);
+  bench.run(p);
+  compare(c, bench, m);
+
+  // op i applies the observation of instance i - 1: the slot is taken at op 2
+  // and predicts from op 5, op 21 mismatches at Q 3, op 22 meets the marker
+  // at Q 2 and op 23 matches at Q 1, so op 24 is the first to predict again
+  std::vector<uint64_t> expected;
+  for (int i = 5; i < end; i++) {
+    if (i > garbage_at && i < garbage_at + 4) continue;
+    expected.push_back((i == garbage_at ? garbage : v(i)) + beta);
+  }
+  c.expect(bench.got[1].cand.size() == expected.size(), "direct candidates",
+           bench.got[1].cand.size(), expected.size());
+  for (size_t i = 0; i < expected.size() && i < bench.got[1].cand.size(); i++)
+    c.expect(bench.got[1].cand[i].va == expected[i], "direct candidate address",
+             bench.got[1].cand[i].va, expected[i]);
+  c.expect(bench.got[0].flip.empty() && bench.got[1].flip.empty(), "chain-select flip sent",
+           bench.got[0].flip.size() + bench.got[1].flip.size(), 0);
+  // ops 5 to 20 and 24 to 29 match at Q 2 or 3
+  c.expect(bench.got_cnt.recognized == 22, "OBS_RECOGNIZED", bench.got_cnt.recognized, 22);
+  c.expect(bench.got_cnt.purge == 1, "DROP_OB_PURGE", bench.got_cnt.purge, 1);
+  return c.fails;
+}
+
+// an op applies the observation of the entry's stamp behind newer ones of
+// dropped producer records, and purges the newer ones
+static int test_stamp_select(Bench &bench) {
+  Check c{"observation of the entry's stamp behind newer ones"};
+  Config cfg = base_config();
+  const uint64_t beta = 0x30;
+  auto v = [](int i) { return uint64_t(0x200000 + 0x1000 * i); };
+
+  // one instance of stamp s8 and four newer ones wait when instance 13 runs
+  {
+    bench.reset(cfg);
+    Model m;
+    m.cfg = cfg;
+    Program p;
+    for (int i = 0; i < 15; i++) {
+      uint16_t s = (i >= 9 && i < 13) ? p.next_stamp() : p.producer(P, 0x9000 + 8 * i, v(i));
+      p.cycle();
+      if (i < 14) p.consumer(C, v(i) + beta, P, s);
+      p.gap(2);
+    }
+    feed(m, p);
+    bench.run(p);
+    compare(c, bench, m);
+    // op 1 allocates and purges one, ops 5 to 8, 13 and 14 match at Q 3, and
+    // op 13 purges the four newer observations
+    c.expect(bench.got_cnt.recognized == 6, "OBS_RECOGNIZED", bench.got_cnt.recognized, 6);
+    c.expect(bench.got_cnt.purge == 5, "DROP_OB_PURGE", bench.got_cnt.purge, 5);
+  }
+
+  // the same with a self-link producer, whose op carries a self-observation
+  // of the newest dropped instance, behind three newer ones
+  {
+    bench.reset(cfg);
+    Model m;
+    m.cfg = cfg;
+    Program p;
+    uint16_t last = 0;
+    for (int i = 0; i < 14; i++) {
+      uint16_t s;
+      if (i >= 9 && i < 12) {
+        s = p.next_stamp();
+      } else {
+        Record r;
+        r.hash = Q;
+        r.va = (i == 0) ? 0x9000 : v(i - 1) + 8;
+        r.value = v(i);
+        r.stamp = s = p.next_stamp();
+        r.obs_valid = i > 0;
+        r.obs_hash = Q;
+        r.obs_stamp = last;
+        p.add(r);
+      }
+      last = s;
+      p.cycle();
+      if (i < 13) p.consumer(D, v(i) + beta, Q, s);
+      p.gap(2);
+    }
+    feed(m, p);
+    bench.run(p);
+    compare(c, bench, m);
+    // op 1 allocates and purges two, op 2 takes the self slot and purges the
+    // consumer, the self slot matches at Q 2 or 3 in ops 5 to 8 and 13 and
+    // the consumer in 6 to 8, 12 and 13; op 12 purges its self-observation
+    // and the three newer observations
+    c.expect(bench.got_cnt.recognized == 10, "OBS_RECOGNIZED (self)", bench.got_cnt.recognized, 10);
+    c.expect(bench.got_cnt.purge == 7, "DROP_OB_PURGE (self)", bench.got_cnt.purge, 7);
+  }
+  return c.fails;
+}
+
 static int test_line_merge(Bench &bench) {
   Check c{"line merge of direct candidates"};
   Config cfg = base_config();
@@ -1412,6 +1527,7 @@ int main(int argc, char **argv) {
   };
   std::vector<Test> tests = {
       {"stamp_pairing", test_pairing},   {"beta48", test_beta48},
+      {"beta_range", test_beta_range},   {"stamp_select", test_stamp_select},
       {"back_to_back", test_back_to_back}, {"line_merge", test_line_merge},
       {"slot_replace", test_slot_replace}, {"slot_keep", test_slot_keep},
       {"self_loop", test_self_loop},

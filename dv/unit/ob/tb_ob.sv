@@ -36,9 +36,9 @@ module tb_ob;
   logic [L*SEQ_W-1:0] op_seq = '0;
   logic [L-1:0] op_lane = '0;
   logic [L-1:0] op_group = '0;
+  logic [L*TW-1:0] op_stamp = '0;
   logic [L*C-1:0] cand_vec;
   logic [L*S-1:0] sel_valid;
-  logic [L*S*TW-1:0] sel_stamp;
   logic [L*S*HW-1:0] sel_cons_hash;
   logic [L*S*VW-1:0] sel_va;
   logic [L*C-1:0] remove;
@@ -75,9 +75,9 @@ module tb_ob;
       .op_seq        (op_seq),
       .op_lane       (op_lane),
       .op_group      (op_group),
+      .op_stamp      (op_stamp),
       .cand_vec      (cand_vec),
       .sel_valid     (sel_valid),
-      .sel_stamp     (sel_stamp),
       .sel_cons_hash (sel_cons_hash),
       .sel_va        (sel_va),
       .remove        (remove),
@@ -231,15 +231,71 @@ module tb_ob;
     stg_seq = seq;
   endtask
 
-  // an op of the bank that sees every entry written before this cycle
-  task automatic op(int bank, logic [HW-1:0] hash, bit queued = 1'b0, bit current = 1'b1);
+  // an op of the bank that sees every entry written before this cycle, on an
+  // entry whose last value has the stamp given; in lane 1 of its group it also
+  // sees the staged observation of lane 0
+  task automatic op(int bank, logic [HW-1:0] hash, bit queued = 1'b0, bit current = 1'b1,
+                    logic [TW-1:0] stamp = '0, bit lane = 1'b0);
     op_valid[bank] = 1'b1;
     op_current[bank] = current;
     op_hash[bank*HW+:HW] = hash;
     op_seq[bank*SEQ_W+:SEQ_W] = seq;
-    op_lane[bank] = 1'b0;
+    op_lane[bank] = lane;
     op_group[bank] = !queued;
+    op_stamp[bank*TW+:TW] = stamp;
   endtask
+
+  // the selection an op must see: the staged observation of its group if it
+  // has the entry's stamp, then the model's entries of that stamp, newest
+  // first, four in all at most
+  function automatic void expected_selection(int bank, bit staged, output obs_t list[$]);
+    logic [HW-1:0] hash = op_hash[bank*HW+:HW];
+    logic [TW-1:0] stamp = op_stamp[bank*TW+:TW];
+    list = {};
+    if (staged && stg_valid[0] && stg_prod_hash[0+:HW] == hash &&
+        stg_prod_stamp[0+:TW] == stamp) begin
+      list.push_back(make_obs_copy(0));
+    end
+    for (int i = model.size() - 1; i >= 0 && list.size() < S; i--) begin
+      if (model[i].hash == hash && model[i].stamp == stamp) list.push_back(model[i]);
+    end
+  endfunction
+
+  // checks the selection of every bank with an op
+  task automatic check_selection(string where);
+    #1;
+    for (int bank = 0; bank < L; bank++) begin
+      if (op_valid[bank]) check_bank(where, bank);
+      else if (sel_valid[bank*S+:S] != '0)
+        fail($sformatf("%s: bank %0d selects without an op", where, bank));
+    end
+  endtask
+
+  function automatic void check_bank(string where, int bank);
+    obs_t list[$];
+    expected_selection(bank, op_lane[bank] && op_group[bank], list);
+    for (int k = 0; k < S; k++) begin
+      if (k < list.size()) begin
+        if (!sel_valid[bank*S+k] || sel_cons_hash[(bank*S+k)*HW+:HW] != list[k].cons ||
+            sel_va[(bank*S+k)*VW+:VW] != list[k].va) begin
+          fail($sformatf(
+               "%s: bank %0d selection %0d is %0d/%h va %h, expected %h va %h",
+               where,
+               bank,
+               k,
+               sel_valid[bank*S+k],
+               sel_cons_hash[(bank*S+k)*HW+:HW],
+               sel_va[(bank*S+k)*VW+:VW],
+               list[k].cons,
+               list[k].va
+               ));
+        end
+      end else if (sel_valid[bank*S+k]) begin
+        fail($sformatf("%s: bank %0d selection %0d valid, expected %0d", where, bank, k, list.size()
+             ));
+      end
+    end
+  endfunction
 
   task automatic reset_unit();
     rst_n = 1'b0;
@@ -539,28 +595,84 @@ module tb_ob;
     finish_case("switch_last_op");
   endtask
 
+  // an op selects the newest observations of its entry's stamp, behind newer
+  // ones of later producer instances
+  task automatic case_select_stamp();
+    obs_t o;
+    reset_unit();
+    fill(P, 10'd7, 2, 16'h200);
+    fill(P, 10'd8, 4, 16'h300, 1'b1);
+    op(0, P, 1'b0, 1'b1, 10'd7);
+    check_selection("two of stamp 7 behind four newer");
+    if ($countones(cand_vec[0+:C]) != 6) fail("op does not see all six entries");
+    model_remove(P);
+    step();
+    compare_entries("after the op");
+
+    // the same-group observation comes first, and a fifth of the stamp is left out
+    fill(P, 10'd7, 4, 16'h400);
+    fill(P, 10'd8, 1, 16'h500);
+    o = make_obs(P, 10'd7, 16'h4ff);
+    stage(0, o);
+    op(0, P, 1'b0, 1'b1, 10'd7, 1'b1);
+    check_selection("same-group observation first");
+    model_remove(P);
+    step();
+    compare_entries("same-group observation freed");
+
+    // a same-group observation of another stamp is not selected
+    fill(P, 10'd7, 2, 16'h600);
+    o = make_obs(P, 10'd9, 16'h6ff);
+    stage(0, o);
+    op(0, P, 1'b0, 1'b1, 10'd7, 1'b1);
+    check_selection("same-group observation of another stamp");
+    model_remove(P);
+    step();
+    compare_entries("other stamp freed");
+
+    // an op on an entry whose stamp no observation has selects nothing
+    fill(R, 10'd4, 3, 16'h700, 1'b1);
+    op(0, R, 1'b0, 1'b1, 10'd9);
+    check_selection("no observation of the stamp");
+    if (sel_valid[0+:S] != '0) fail("selection without an observation of the stamp");
+    model_remove(R);
+    step();
+    expect_counts("select", 0, 0);
+    finish_case("select_stamp");
+  endtask
+
   // random groups and ops against the list model, without switches
   task automatic case_random();
     logic [HW-1:0] hashes[8] = '{P, Q, R, T, 16'h0503, 16'h0605, 16'h0707, 16'h0809};
     reset_unit();
     for (int cycle = 0; cycle < 20000; cycle++) begin
       obs_t o[L];
+      bit written[L];
       for (int b = 0; b < L; b++) begin
         if ($urandom_range(3) == 0) begin
           logic [HW-1:0] h = hashes[$urandom_range(7)];
-          op(h[0], h);
+          op(h[0], h, 1'b0, 1'b1, 10'($urandom_range(1)), 1'($urandom_range(1)));
         end
       end
-      for (int b = 0; b < L; b++) begin
-        if (op_valid[b]) model_remove(op_hash[b*HW+:HW]);
-      end
       for (int lane = 0; lane < L; lane++) begin
-        if ($urandom_range(4) != 0) begin
+        written[lane] = $urandom_range(4) != 0;
+        if (written[lane]) begin
           o[lane] =
               make_obs(hashes[$urandom_range(7)], 10'($urandom_range(1)), 16'($urandom_range(5)));
           stage(lane, o[lane]);
-          model_write(o[lane]);
         end
+      end
+      check_selection($sformatf("cycle %0d", cycle));
+
+      // an op in lane 1 frees the lane 0 observation of its producer before it is written
+      for (int b = 0; b < L; b++) begin
+        if (op_valid[b]) begin
+          model_remove(op_hash[b*HW+:HW]);
+          if (op_lane[b] && written[0] && o[0].hash == op_hash[b*HW+:HW]) written[0] = 1'b0;
+        end
+      end
+      for (int lane = 0; lane < L; lane++) begin
+        if (written[lane]) model_write(o[lane]);
       end
       step();
       if (cycle % 97 == 0) compare_entries($sformatf("cycle %0d", cycle));
@@ -582,6 +694,7 @@ module tb_ob;
     case_freed_then_full();
     case_replace_lost();
     case_switch();
+    case_select_stamp();
     case_random();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
