@@ -31,9 +31,9 @@ a 16-entry observation buffer (OB) until that op.
        hop chase lookup, the written entry and the write-back register, and
        the event counts of the bank; it connects the five modules below
    * - ``mpf_link_select``
-     - Second stage: the op's observations (its own first, then the four
-       the OB selected), stamp pairing, the OB entries the op frees and its
-       purge count
+     - Second stage: the op's observations (its own when it pairs with the
+       entry's stamp, then those the OB selected), the OB entries the op
+       frees and its purge count
    * - ``mpf_link_beta``
      - Third stage: the 16 ``beta_i`` sums of 47 bits and their range and
        marker test
@@ -110,8 +110,8 @@ Entry format
      - Q[a]
      - Confidence of ``beta[a]``
 
-A beta that could not be stored is kept as the value ``-2^47`` with ``Q = 0``.
-This value is reserved: a ``beta_i`` of exactly ``-2^47`` is treated like one
+A beta that could not be stored is kept as the value ``-2^47``, the unusable
+marker. This value is reserved: a ``beta_i`` of exactly ``-2^47`` is treated like one
 outside the 48-bit range, so the marker never matches and never predicts.
 
 Operation
@@ -261,28 +261,29 @@ Op rules
 ~~~~~~~~
 
 The op reads its entry and compares the tag. Its candidate observations are
-its self-observation first, then the visible OB observations of its hash,
-newest first. At most four are taken.
+its self-observation and the visible OB observations of its hash.
 
 On a tag match:
 
-#. Each taken observation whose producer stamp equals the entry's stamp is
-   applied. Every other visible observation of the producer, and a
-   self-observation that is not applied, is purged (``DROP_OB_PURGE``),
-   whatever its stamp, because after this op the entry holds a younger
-   stamp.
+#. The candidate observations whose producer stamp equals the entry's stamp
+   are applied, at most four: the self-observation first, then the OB
+   observations newest first. Every other candidate observation is purged
+   (``DROP_OB_PURGE``), because after this op the entry holds a younger
+   stamp. These are the observations of older producer instances, those of
+   newer instances whose records never reached the table, and any of the
+   entry's stamp beyond the four.
 #. An applied observation updates the slot of its consumer hash. Among
    applied observations without a slot only the first takes one, and the
    others are purged. The slot taken is the lowest invalid slot not used by
    another observation of the op, or else the slot whose best ``Q`` is lowest
    (lowest index on a tie).
 #. For each ``alpha``, ``beta_i = a - alpha * last_value`` at 68 bits. A
-   ``beta_i`` that fits the 48-bit signed range (and is not ``-2^47``) and
-   equals ``beta[a]`` is a match: ``Q`` increments, saturating at 3. Any
-   other usable ``beta_i`` is a mismatch: ``Q`` decrements, saturating at 0,
-   and ``beta[a] = beta_i``. An unusable ``beta_i`` stores the marker with
-   ``Q = 0``. A newly taken slot stores every ``beta_i`` (or the marker) with
-   ``Q = 0``.
+   ``beta_i`` is usable when it fits the 48-bit signed range and is not
+   ``-2^47``. A usable ``beta_i`` that equals ``beta[a]`` is a match: ``Q``
+   increments, saturating at 3. Every other ``beta_i`` is a mismatch:
+   ``Q`` decrements, saturating at 0, and ``beta[a]`` takes ``beta_i``, or
+   the marker when ``beta_i`` is unusable. A newly taken slot stores every
+   ``beta_i`` (or the marker) with ``Q = 0``.
 #. An observation is recognized (``OBS_RECOGNIZED``) when some ``alpha``
    matched while its ``Q`` was 2 or 3.
 #. When an applied observation of an existing slot leaves all four ``Q`` at 0,
@@ -566,11 +567,14 @@ which the flow maps as a parallel-prefix adder.
 The second stage runs from the OB and the bank registers to the registers
 of the selected observations. A bank runs only ops whose hash bit 0 is its
 own, so an OB entry is a candidate of one bank at most. Each entry's rank
-among the candidates of that bank is a popcount of the younger candidates,
-computed once per entry, and each of the four selected observations of a
-bank is an AND-OR over the one-hot ranks. The same-group entry, which
-depends on the record registers and the context generation, shifts the ranks
-by one through a late select after the count. Purges are counted from the
+is a popcount of the younger candidates of that bank with the same stamp,
+computed once per entry. The stamps are compared in pairs from the OB
+registers, so the entry's stamp, which comes from the table read through
+the forwarding multiplexers, does not feed the count. It qualifies each
+entry, and the same-group entry, after the count, in the AND-OR over the
+one-hot ranks that forms each of the four selected observations of a bank.
+The same-group entry, which depends on the record registers and the context
+generation, shifts the ranks by one through a late select after the count. Purges are counted from the
 applied observations and registered before the event counts. The stage
 registers the selected consumer hashes and addresses, the applied flags and
 the last value, not ``beta_i``.
@@ -710,7 +714,9 @@ event inputs of ``mpf_link`` directly and compares every bank lane output
 event counts with a reference model written from this document
 (``link_ref.h``), which handles records one at a time in program order. The
 checker ``rtl/sva/mpf_link_checker.sv`` is bound in and asserts queue bounds,
-one op per bank and cycle, forwarding source, the marker rule, generation of
+one op per bank and cycle, forwarding source, that ``Q`` moves by one step
+at most except in a newly taken slot and that a marker beta never holds
+``Q = 3``, generation of
 outgoing candidates, the OB age order, that stale OB entries
 are older than all others, that an op frees exactly the OB entries it sees,
 that a push is lost only to a full queue, and
@@ -736,6 +742,18 @@ with ``N passed, N failed``.
      - Betas at ``2^47 - 64`` train, a beta of ``-2^47`` never predicts, a
        sum past 64 bits leaves with ``va_ok = 0``, a ``beta_i`` wrapping past
        ``2^47`` stops predictions
+   * - beta_range
+     - A producer value that puts ``beta_i`` out of range for every
+       ``alpha`` reaches a slot at ``Q = 3``. No chain-select flip is sent,
+       ``Q`` goes 3, 2, 1, 2, so the slot predicts again at the third op
+       after the one that applied it, and the direct candidates and
+       ``OBS_RECOGNIZED`` (22) equal hand counts
+   * - stamp_select
+     - An observation of the entry's stamp waits behind four newer ones of
+       dropped producer records. It is applied and the four are purged
+       (``OBS_RECOGNIZED`` 6, ``DROP_OB_PURGE`` 5 by hand). The same with a
+       self-link producer, whose op carries a self-observation of the
+       newest dropped instance, behind three newer ones (10 and 7)
    * - back_to_back
      - Ops on one entry every cycle with the consumer in the older lane, then
        two entries of one bank alternating
@@ -803,5 +821,12 @@ with ``N passed, N failed``.
 
 The reference does not model cycles, so apart from ``ob_expire`` and
 ``miss_purge`` the cases keep the OB below 16 live observations and, except
-where stated, the bank queues short. All 18 cases pass on this version, with
+where stated, the bank queues short. All 20 cases pass on this version, with
 the checker bound.
+
+The observation buffer alone is driven by ``dv/unit/ob`` (``make
+test-unit-ob``) against a list model of the write and selection rules, with
+``rtl/sva/mpf_link_ob_checker.sv`` bound in. Case ``select_stamp`` and a
+check in every cycle of case ``random`` require each op's selection to be
+the newest observations of the entry's stamp, the same-group one first, and
+the checker asserts the same.
