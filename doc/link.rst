@@ -234,28 +234,34 @@ decided side by side. The awaited marks are set from the producer test
 compare and feed only the counts, so neither the observation selection of
 the banks nor the write logic waits on them.
 
-.. list-table:: ``make synth-unit UNIT=link_ob`` at ``4b748b3``, slow corner, 500 ps input and output delays
+.. list-table:: ``make synth-unit UNIT=link_ob`` at ``4a7534a``, slow corner, 500 ps input and output delays
    :header-rows: 1
    :widths: 60 40
 
    * - Figure
      - Value
    * - Standard cells, area
-     - 32,469, 4,060.2 um2
+     - 32,674, 4,034.6 um2
    * - Worst setup slack (op hash to the selected observations)
-     - +218 ps
+     - +264 ps
+   * - Entry stamp of the op to the selected observations
+     - +779 ps
    * - Removals of the banks to the OB registers
-     - +752 ps
+     - +848 ps
    * - Staged observations to the OB registers
-     - +711 ps
+     - +766 ps
    * - Removals to ``superseded``
-     - +505 ps
+     - +553 ps
    * - Register to register
-     - +1,126 ps
+     - +1,169 ps
 
-The removals may therefore arrive up to about 1.25 ns into the cycle. The
-unit run does not include the bank, so the whole write path is timed only by
-``make synth-unit UNIT=link``, which was not run for this version.
+The rows below the worst slack come from a worst-path search between the
+ports named, run on the same netlist. The removals may therefore arrive up to
+about 1.35 ns into the cycle, and the entry stamp, which the bank takes from
+the table read through its forwarding multiplexers, up to about 1.28 ns. The
+unit run does not include the bank, so the whole write path and the stamp
+path are timed only by ``make synth-unit UNIT=link``, which was not run for
+this version.
 
 Op rules
 ~~~~~~~~
