@@ -506,7 +506,8 @@ stores the value and stamp and applies nothing. Every op writes the record's
 value and stamp as the entry's last value.
 
 The following rules settle the cases above in detail. An op applies at most
-four observations, its own self-observation first and then the newest, and at
+four of the observations whose stamp equals the entry's last-value stamp, its
+own self-observation first when it is one of them and then the newest, and at
 most one new consumer takes a slot per op. On a tag match every pending
 observation of the producer that is not applied is purged, and an op whose
 tag misses, allocating or not, purges every pending observation of its
