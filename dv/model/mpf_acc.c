@@ -25,6 +25,8 @@ typedef struct {
   int64_t last_issue;
   int64_t disabled_from;
   int64_t disabled_to;
+  int idle_mark;
+  int64_t idle_cycle;
 } acc_link_t;
 
 // disabled intervals in cycles as seen on s_dis_disabled, [from, to)
@@ -64,7 +66,18 @@ static struct {
   int epochs;
   int halvings;
   int raises;
+  int64_t taken;
+  int64_t untracked;
 } a;
+
+// The epoch ends after an entry was taken, its link last issued or its window last started
+// are counted from that cycle, and one in the same cycle does not count.
+static void mark_busy(acc_link_t *e, int64_t cycle) {
+  e->idle_mark = a.epochs;
+  e->idle_cycle = cycle;
+}
+
+static int idle(const acc_link_t *e) { return e->state == LINK_OPEN && a.epochs - e->idle_mark >= 2; }
 
 static int clamp_limit(int value) { return value < 1 ? 1 : (value > ACC_LIMIT_MAX ? ACC_LIMIT_MAX : value); }
 
@@ -130,6 +143,7 @@ static void advance(int64_t cycle) {
         model_acc_link_disabled(e->tag, e->disabled_from);
       } else {
         e->state = LINK_OPEN;
+        mark_busy(e, e->last_issue + ACC_SETTLE + 1);
       }
       e->issued = 0;
       e->useful = 0;
@@ -138,6 +152,7 @@ static void advance(int64_t cycle) {
       e->state = LINK_OPEN;
       e->issued = 0;
       e->useful = 0;
+      mark_busy(e, e->disabled_to - 1);
     }
   }
   a.now = cycle;
@@ -167,13 +182,14 @@ void mpf_acc_issue(int64_t cycle, int type, int pf_id) {
   if ((pf_id >> 11) & 1) {
     int tag = pf_id & 0x7ff;
     int i = find_link(tag);
+    // a free entry first, else an idle one round robin, never one settling or disabled
     if (i < 0) {
       for (int k = 0; k < ACC_ENTRIES && i < 0; k++)
         if (a.link[k].state == LINK_FREE) i = k;
       if (i < 0) {
         for (int step = 0; step < ACC_ENTRIES && i < 0; step++) {
           int k = (a.pointer + step) % ACC_ENTRIES;
-          if (a.link[k].state != LINK_DISABLED) i = k;
+          if (idle(&a.link[k])) i = k;
         }
         if (i >= 0) a.pointer = (i + 1) % ACC_ENTRIES;
       }
@@ -182,8 +198,13 @@ void mpf_acc_issue(int64_t cycle, int type, int pf_id) {
         a.link[i].state = LINK_OPEN;
         a.link[i].tag = tag;
         a.link[i].issued = 1;
+        mark_busy(&a.link[i], cycle);
+        a.taken++;
+      } else {
+        a.untracked++;
       }
     } else if (a.link[i].state == LINK_OPEN) {
+      mark_busy(&a.link[i], cycle);
       if (++a.link[i].issued == ACC_WINDOW) {
         a.link[i].state = LINK_SETTLE;
         a.link[i].last_issue = cycle;
@@ -205,6 +226,8 @@ void mpf_acc_issue(int64_t cycle, int type, int pf_id) {
       a.raises++;
     }
     a.epochs++;
+    for (int i = 0; i < ACC_ENTRIES; i++)
+      if (a.link[i].idle_cycle == cycle) a.link[i].idle_mark = a.epochs;
     push_limits(cycle + 2, k, d);
     a.epoch_issued = 0;
     a.epoch_useful = 0;
@@ -290,6 +313,10 @@ int64_t mpf_acc_stat(int which) {
       return limits_at(a.now)->k;
     case 5:
       return limits_at(a.now)->d;
+    case 6:
+      return a.taken;
+    case 7:
+      return a.untracked;
     default:
       return -1;
   }

@@ -106,6 +106,8 @@ decoded_t decode_insn(uint32_t insn) {
 
 // memory image and page tables
 
+#define REVERSE_NONE UINT64_MAX
+
 static map_t pages;
 static map_t reverse_pages;
 static map_t memory;
@@ -122,9 +124,15 @@ void mpf_env_clear(int seed) {
   garbage_seed = (uint64_t)seed * 0x5851f42d4c957f2dull + 1;
 }
 
+// A page moved to another physical page no longer maps back from the old one.
 void mpf_env_map(int asid, int64_t vpn, int64_t ppn, int flags) {
   vpn &= (1ll << 36) - 1;
   ppn &= (1ll << 44) - 1;
+  uint64_t *old = map_find(&pages, page_key(asid, (uint64_t)vpn));
+  if (old && (int64_t)(*old >> 8) != ppn) {
+    uint64_t *back = map_find(&reverse_pages, reverse_key(asid, *old >> 8));
+    if (back && (int64_t)(*back >> 8) == vpn) *back = REVERSE_NONE;
+  }
   *map_insert(&pages, page_key(asid, vpn)) = (uint64_t)ppn << 8 | (flags & 0xff);
   *map_insert(&reverse_pages, reverse_key(asid, ppn)) = (uint64_t)vpn << 8 | (flags & 0xff);
 }
@@ -143,7 +151,7 @@ int mpf_env_walk(int asid, int64_t vpn, int64_t *ppn, int *flags) {
 
 int mpf_env_reverse(int asid, int64_t ppn, int64_t *vpn, int *flags) {
   uint64_t *entry = map_find(&reverse_pages, reverse_key(asid, (uint64_t)ppn & ((1ull << 44) - 1)));
-  if (!entry) return 0;
+  if (!entry || *entry == REVERSE_NONE) return 0;
   *vpn = (int64_t)(*entry >> 8);
   *flags = (int)(*entry & 0xff);
   return 1;

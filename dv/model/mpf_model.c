@@ -1189,6 +1189,10 @@ void mpf_model_context(int asid, int xlat_en) {
 
 int mpf_model_epoch(void) { return m.epoch; }
 
+// The head of the output queue may still transfer in the cycle of a switch, and nothing of
+// the old generation is presented after it.
+int mpf_model_min_epoch(int64_t cycle) { return (uint64_t)cycle == m.last_switch ? m.epoch - 1 : m.epoch; }
+
 void mpf_model_group(int64_t cycle, int ctx_switch) {
   m.cycle = (uint64_t)cycle;
   mpf_acc_settle(cycle);

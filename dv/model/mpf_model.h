@@ -186,6 +186,7 @@ void mpf_model_config(int ctrl, int d, int strict_stride);
 void mpf_model_limits(int k_max);
 void mpf_model_context(int asid, int xlat_en);
 int mpf_model_epoch(void);
+int mpf_model_min_epoch(int64_t cycle);
 void mpf_model_group(int64_t cycle, int ctx_switch);
 void mpf_model_lane(int64_t pc, int insn, int priv, int64_t va, int64_t value);
 void mpf_model_group_end(void);
