@@ -28,6 +28,9 @@ TOP_DROP := drop_pf_l1 drop_addr drop_xlat_wait drop_link_queue drop_ob_expire d
 	drop_cross drop_stale drop_chase_cycle drop_chase_offwalk drop_chase_lifetime drop_queue_stride \
 	switch_burst ob_supersede ob_switch_loss self_obs_tag_miss stride_short
 TOP_TESTS += $(TOP_DROP)
+TOP_CTX := switch_head switch_walk switch_answers acc_many_links reset_walk_reserved \
+	reset_read_reserved
+TOP_TESTS += $(TOP_CTX)
 
 # failing tests listed in doc/known_issues.rst, run and reported but kept out of the verdict
 TOP_KNOWN_FAIL := runahead_stride_line

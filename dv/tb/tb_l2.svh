@@ -6,6 +6,7 @@ typedef struct {
   bit error;
   bit bogus;
   bit before_reset;
+  int switch_mark;
   longint due;
   longint issued;
 } l2_read_t;
@@ -20,6 +21,7 @@ longint l2_errors_sent = 0;
 longint l2_bogus_sent = 0;
 longint l2_late_sent = 0;
 longint l2_prereset_sent = 0;
+longint l2_unmatched_due = 0;
 
 function automatic bit [511:0] l2_line_data(bit [49:0] line);
   bit [511:0] data;
@@ -34,9 +36,30 @@ function automatic void l2_inject_bogus(bit [3:0] tag, bit [49:0] line);
   rsp.error = 1'b0;
   rsp.bogus = 1'b1;
   rsp.before_reset = 1'b0;
+  rsp.switch_mark = 0;
   rsp.due = cycle;
   rsp.issued = cycle;
   l2_pending.push_back(rsp);
+endfunction
+
+// A tag is held from the edge that accepts its read up to the edge that takes its answer,
+// including an answer presented now, so a read in the cycle of its tag's answer is a reuse.
+function automatic void l2_check_tag(bit [3:0] tag);
+  foreach (l2_pending[i])
+  if (!l2_pending[i].bogus && l2_pending[i].tag == tag)
+    fail($sformatf(
+         "L2: read tag %0d sent while the L2 holds its read of line 0x%0h accepted @%0d%s",
+         tag,
+         l2_pending[i].line,
+         l2_pending[i].issued - 1,
+         l2_pending[i].before_reset ? " before the reset" : ""
+         ));
+  if (l2_presenting && !l2_current.bogus && l2_current.tag == tag)
+    fail($sformatf(
+         "L2: read tag %0d sent while the L2 presents the answer to its read of line 0x%0h",
+         tag,
+         l2_current.line
+         ));
 endfunction
 
 function automatic void drive_l2();
@@ -72,11 +95,13 @@ function automatic void monitor_l2(bit live);
     need_request(m_l2_req_type, m_l2_req_line, m_l2_req_pf_id);
     if (m_l2_req_type == `MPF_REQ_VREAD) begin
       l2_read_t rd;
+      l2_check_tag(m_l2_req_tag);
       rd.tag = m_l2_req_tag;
       rd.line = m_l2_req_line;
       rd.error = rnd(100) < l2_err_pct;
       rd.bogus = 1'b0;
       rd.before_reset = 1'b0;
+      rd.switch_mark = switches_before(cycle);
       rd.due = cycle + 1 + longint'(l2_lat_min + int'(rnd(l2_lat_max - l2_lat_min + 1)));
       rd.issued = cycle + 1;
       l2_reads++;
@@ -93,6 +118,11 @@ function automatic void monitor_l2(bit live);
     else l2_answers++;
     if (l2_current.error) l2_errors_sent++;
     if (l2_current.before_reset) l2_prereset_sent++;
+    // an answer to a read from before a reset or a switch matches no live read
+    if (l2_current.bogus || l2_current.before_reset || switches_before(
+            cycle
+        ) > l2_current.switch_mark)
+      l2_unmatched_due++;
     if (!l2_current.bogus && !l2_current.error && !l2_current.before_reset)
       need_returned(longint'(l2_current.line));
     if (!l2_current.bogus && l2_current.error && !l2_current.before_reset)

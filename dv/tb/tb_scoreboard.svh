@@ -22,6 +22,10 @@ bit req_prev_valid = 1'b0;
 bit req_prev_taken = 1'b0;
 bit [65:0] req_prev_payload;
 
+bit walk_prev_valid = 1'b0;
+bit walk_prev_taken = 1'b0;
+bit [52:0] walk_prev_payload;
+
 // latency probe
 longint probe_line = -1;
 longint probe_latency = -1;
@@ -43,6 +47,8 @@ function automatic void sb_reset();
   tlb_bogus_sent = 0;
   l2_prereset_sent = 0;
   tlb_prereset_sent = 0;
+  l2_unmatched_due = 0;
+  tlb_unmatched_due = 0;
   l2_mark_reset();
   tlb_mark_reset();
   mpf_model_reset();
@@ -54,12 +60,31 @@ function automatic void sb_context_event();
   repeat (`MPF_OUTQ_DEPTH) filter_history.push_back(-1);
   while (filter_history.size() > FilterWindow) void'(filter_history.pop_front());
   walk_live = '{default: 0};
+  if (switch_cycle == cycle) switches++;
+  if (flush_cycle == cycle) flushes++;
   ctx_events++;
   need_abandon(switch_cycle == cycle);
 endfunction
 
 function automatic bit in_switch_window(int slack);
   return cycle <= switch_cycle + slack;
+endfunction
+
+// Only the head of the output queue and a walk already presented can still transfer in the
+// cycle of a switch. Nothing of the old context is presented after it.
+function automatic bit old_context_open();
+  return mpf_model_min_epoch(cycle) < mpf_model_epoch();
+endfunction
+
+function automatic bit old_context_line(bit [49:0] line);
+  longint vpn;
+  int flags;
+  if (prev_asid == cur_asid) return 1'b0;
+  return mpf_env_reverse(
+      cur_asid, longint'(line[49:6]), vpn, flags
+  ) == 0 && mpf_env_reverse(
+      prev_asid, longint'(line[49:6]), vpn, flags
+  ) != 0;
 endfunction
 
 function automatic void sb_l2_request(bit [1:0] req_type, bit [49:0] line, bit [3:0] tag,
@@ -86,9 +111,20 @@ function automatic void sb_l2_request(bit [1:0] req_type, bit [49:0] line, bit [
 
   // translated and permitted for the current ASID
   found = mpf_env_reverse(cur_asid, longint'(line[49:6]), vpn, flags);
-  if (found == 0 && in_switch_window(2)) begin
+  if (found == 0 && old_context_open()) begin
     found = mpf_env_reverse(prev_asid, longint'(line[49:6]), vpn, flags);
     asid_used = prev_asid;
+  end
+  if (found == 0 && old_context_line(line)) begin
+    fail($sformatf(
+         "type %0d line 0x%0h of ASID %0d transferred %0d cycles after the switch to ASID %0d",
+         req_type,
+         line,
+         prev_asid,
+         cycle - switch_cycle,
+         cur_asid
+         ));
+    return;
   end
   if (found == 0) begin
     fail($sformatf("type %0d line 0x%0h is no page of ASID %0d", req_type, line, cur_asid));
@@ -105,8 +141,7 @@ function automatic void sb_l2_request(bit [1:0] req_type, bit [49:0] line, bit [
   // a candidate of the model in the current context
   va = sext48({vpn[35:0], line[5:0], 6'h0});
   va_line = va >> 6;
-  min_epoch = mpf_model_epoch();
-  if (in_switch_window(2)) min_epoch--;
+  min_epoch = mpf_model_min_epoch(cycle);
   result = mpf_model_match(min_epoch, int'(req_type), va_line, int'(pf_id));
   if (result == MatchExpected) issued_expected++;
   else if (result == MatchAllowed) issued_allowed++;
@@ -126,15 +161,8 @@ function automatic void sb_l2_request(bit [1:0] req_type, bit [49:0] line, bit [
   filter_history.push_back(longint'(line));
   while (filter_history.size() > FilterWindow) void'(filter_history.pop_front());
 
-  // value read tags stay unique until answered
-  if (req_type == `MPF_REQ_VREAD) begin
-    foreach (l2_pending[i])
-    if (!l2_pending[i].bogus && !l2_pending[i].before_reset && l2_pending[i].tag == tag)
-      fail($sformatf("read tag %0d reused while outstanding", tag));
-    if (l2_presenting && !l2_taken && !l2_current.bogus && !l2_current.before_reset && l2_current.tag == tag)
-      fail($sformatf("read tag %0d reused while outstanding", tag));
-    vread_lines.push_back(longint'(va_line));
-  end
+  // the L2 model checks that a read tag is not in use
+  if (req_type == `MPF_REQ_VREAD) vread_lines.push_back(longint'(va_line));
   feedback_track(req_type, line, pf_id);
 endfunction
 
@@ -151,6 +179,17 @@ function automatic void sb_l2_payload(bit live);
       fail("m_l2_req payload changed before the transfer");
     end
   end
+  if (live && m_l2_req_valid && cycle > switch_cycle && cycle <= switch_cycle + FilterWindow &&
+      old_context_line(
+          m_l2_req_line
+      ))
+    fail($sformatf(
+         "line 0x%0h of ASID %0d presented %0d cycles after the switch to ASID %0d",
+         m_l2_req_line,
+         prev_asid,
+         cycle - switch_cycle,
+         cur_asid
+         ));
   if (live && m_l2_req_valid && probe_line >= 0 && probe_latency < 0 && m_l2_req_line == probe_line[49:0])
     probe_latency = cycle - probe_drive_cycle;
   req_prev_valid   = live && m_l2_req_valid;
@@ -161,13 +200,39 @@ endfunction
 function automatic void sb_walk(bit id, bit [35:0] vpn, bit [15:0] asid);
   walks_seen++;
   evidence_walk(longint'(vpn));
-  if (int'(asid) != cur_asid && !(in_switch_window(3) && int'(asid) == prev_asid))
+  if (int'(asid) != cur_asid && !(old_context_open() && int'(asid) == prev_asid))
     fail($sformatf("walk for vpn 0x%0h with ASID %0d, current %0d", vpn, asid, cur_asid));
   if (!cur_xlat_en && cycle > xlat_change_cycle + 8) fail("walk with translation disabled");
-  if (walk_live[id]) fail($sformatf("walk id %0d reused while outstanding", id));
   if (walk_live[!id] && walk_vpn[!id] == vpn) fail($sformatf("two walks for vpn 0x%0h", vpn));
   walk_live[id] = 1'b1;
   walk_vpn[id]  = vpn;
+endfunction
+
+// A waiting walk holds its ASID, and one waiting in the cycle of a switch is gone in the next.
+function automatic void sb_walk_presented(bit live);
+  bit [52:0] payload = {m_tlb_req_id, m_tlb_req_vpn, m_tlb_req_asid};
+  bit waiting = live && walk_prev_valid && !walk_prev_taken && m_tlb_req_valid &&
+      payload[52:16] == walk_prev_payload[52:16];
+  if (waiting && payload[15:0] != walk_prev_payload[15:0])
+    fail($sformatf(
+         "walk for vpn 0x%0h changed its ASID from %0d to %0d while waiting",
+         m_tlb_req_vpn,
+         walk_prev_payload[15:0],
+         m_tlb_req_asid
+         ));
+  if (waiting && cycle == switch_cycle + 1)
+    fail($sformatf("walk for vpn 0x%0h still presented after the switch", m_tlb_req_vpn));
+  if (live && m_tlb_req_valid && cycle > switch_cycle && int'(m_tlb_req_asid) == prev_asid &&
+      prev_asid != cur_asid)
+    fail($sformatf(
+         "walk for vpn 0x%0h with the old ASID %0d presented %0d cycles after the switch",
+         m_tlb_req_vpn,
+         m_tlb_req_asid,
+         cycle - switch_cycle
+         ));
+  walk_prev_valid   = live && m_tlb_req_valid;
+  walk_prev_taken   = live && m_tlb_req_valid && m_tlb_req_ready;
+  walk_prev_payload = payload;
 endfunction
 
 function automatic void sb_walk_done(bit id, bit [35:0] vpn, bit bogus);
@@ -402,8 +467,10 @@ task automatic check_end(bit exact_training = 1'b1);
   expect_eq("USEFUL_L1", counter_value[`MPF_CNT_USEFUL_L1], fb_l1_sent);
   expect_eq("USEFUL_L2", counter_value[`MPF_CNT_USEFUL_L2], fb_l2_sent);
   expect_eq("WALKS", counter_value[`MPF_CNT_WALKS], walks_seen);
-  expect_ge("DROP_RSP_UNMATCHED", counter_value[`MPF_CNT_DROP_RSP_UNMATCHED], l2_bogus_sent);
-  expect_ge("DROP_TLB_UNMATCHED", counter_value[`MPF_CNT_DROP_TLB_UNMATCHED], tlb_bogus_sent);
+  expect_ge("DROP_RSP_UNMATCHED, answers to no live read",
+            counter_value[`MPF_CNT_DROP_RSP_UNMATCHED], l2_unmatched_due);
+  expect_ge("DROP_TLB_UNMATCHED, answers to no live walk",
+            counter_value[`MPF_CNT_DROP_TLB_UNMATCHED], tlb_unmatched_due);
 
   // a superseded observation is no loss, because the op would not have applied it
   lost_ops = counter_value[`MPF_CNT_DROP_LINK_QUEUE] + counter_value[`MPF_CNT_DROP_OB_EXPIRE] +

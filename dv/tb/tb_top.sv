@@ -8,6 +8,7 @@ module tb_top;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic rst_por_n = 1'b0;
   always #1 clk = ~clk;
 
   // dut ports
@@ -67,6 +68,7 @@ module tb_top;
   mpf_top dut (
       .clk(clk),
       .rst_n(rst_n),
+      .rst_por_n(rst_por_n),
       .s_ret_valid(s_ret_valid),
       .s_ret_pc(s_ret_pc),
       .s_ret_insn(s_ret_insn),
@@ -121,6 +123,8 @@ module tb_top;
       .s_apb_pslverr(s_apb_pslverr)
   );
 
+  import "DPI-C" function int mpf_model_min_epoch(input longint at);
+
   // test state and random numbers
   string test_name;
   longint cycle = 0;
@@ -157,6 +161,14 @@ module tb_top;
   int prev_asid = 0;
   longint switch_cycle = -1000;
   longint flush_cycle = -1000;
+  int switches = 0;
+  int flushes = 0;
+
+  // switches before this cycle's edge, since the edge of a switch still sees the old context
+  function automatic int switches_before(longint at);
+    return switches - int'(switch_cycle == at);
+  endfunction
+
   longint reset_release = 0;
 
   // environment knobs
@@ -184,10 +196,12 @@ module tb_top;
   `include "tb_tests_drop.svh"
   `include "tb_tests_ob.svh"
   `include "tb_tests_chase.svh"
+  `include "tb_tests_ctx.svh"
   `include "tb_cover.svh"
 
   // Inputs change at the falling edge and outputs are sampled 0.2 ns later, so every
-  // handshake seen here transfers at the next rising edge.
+  // handshake seen here transfers at the next rising edge. The power-on reset is low with
+  // rst_n at the first reset only, so every later reset is one of rst_n alone.
   int reset_request = 0;
   bit rst_sampled = 1'b0;
 
@@ -201,6 +215,7 @@ module tb_top;
     end else begin
       if (!rst_n) reset_release = cycle;
       rst_n = 1'b1;
+      rst_por_n = 1'b1;
     end
 
     drive_retire(!rst_n);
@@ -232,7 +247,8 @@ module tb_top;
     if ($value$plusargs("SEED=%d", seed)) rng_state = 64'h2545_f491_4f6c_dd1d ^ (64'(seed) << 17);
     mpf_env_clear(1);
     mpf_model_reset();
-    selected = test_number(test_name);
+    selected = ctx_test_number(test_name) >= 0 ? ctx_test_number(test_name) :
+        test_number(test_name);
     if (selected < 0) begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();
