@@ -54,6 +54,10 @@ Structure
    * - ``dv/tb/tb_tests_ob.svh``
      - Observation buffer limit, observation losses at a context switch and
        short strides.
+   * - ``dv/tb/tb_tests_ctx.svh``
+     - Requests, walks and answers around a context switch, the accuracy
+       monitor with more links than entries, and walks and reads held
+       across a reset of the block alone.
    * - ``dv/model/mpf_env.c``
      - Page tables per ASID, the memory image, decode and the PC hash.
    * - ``dv/model/mpf_model.c``
@@ -68,7 +72,9 @@ Structure
 All inputs change at the falling edge of ``clk`` and outputs are sampled
 0.2 ns later, so every transfer seen by a monitor happens at the next rising
 edge. Tests wait on the same falling edge and act half a cycle later, which
-keeps them free of races with the drivers.
+keeps them free of races with the drivers. ``rst_por_n`` is low with
+``rst_n`` at the first reset of a test and high from then on, so every later
+reset is a reset of the block alone.
 
 Retire model
 ------------
@@ -456,13 +462,18 @@ Environment models
        with the line taken from the memory image at that time. An error rate
        can be set. Answers to reads made before a reset, switch or flush are
        still delivered. Tests can inject answers that match no read.
-       Prefetches get no answer.
+       Prefetches get no answer. A value read whose tag the L2 still holds
+       (accepted, answer not yet taken, a read from before a reset
+       included) fails the test.
    * - L2 TLB
      - Accepts walks with a random ready and answers after a set latency
-       range, out of order, from the page table of the ASID in the request.
-       An unmapped page or a page marked faulting answers with a fault. R, X,
-       U and cacheable come from the page flags. Tests can hold the channel
-       and inject unmatched answers.
+       range, out of order, from the page table of the ASID in the request,
+       read when the walk is answered or, in tests that ask for it, when it
+       is accepted. An unmapped page or a page marked faulting answers with
+       a fault. R, X, U and cacheable come from the page flags. Tests can
+       hold the channel and inject unmatched answers. A walk on an id whose
+       walk the L2 TLB still holds, one from before a reset included, fails
+       the test.
    * - Feedback
      - Remembers the physical line and ``pf_id`` of every issued prefetch.
        When a retired user load touches such a line for the first time
@@ -477,8 +488,11 @@ Environment models
        report ``PSLVERR``.
 
 Page tables give every ``(ASID, VPN)`` its own physical page, so a physical
-line maps back to exactly one virtual line of an ASID. The memory image holds
-what tests and traces write, and a fixed hash of the address elsewhere.
+line maps back to exactly one virtual line of an ASID. A page that a test
+moves to another physical page no longer maps back from the old one, so a
+request made with a stale translation is no page of the ASID. The memory
+image holds what tests and traces write, and a fixed hash of the address
+elsewhere.
 
 Reference model
 ---------------
@@ -559,6 +573,14 @@ transfers on ``m_l2_req``, every feedback event on ``s_fb_l1`` and
 the cycle that ``interface.rst`` states for it. The D limit of a stride
 record is the model's limit in the record's cycle, and the K limit of a
 run-ahead op is used by the chase needs below.
+
+An issue of a link without an entry takes the lowest-numbered free entry, or
+else the first idle entry at or after a round-robin pointer, which then moves
+past it. An entry is idle as ``interface.rst`` defines it: open, with two
+epoch ends counted since it was taken, its link last issued or its window
+last started, an epoch end in the cycle of that event not counted. Entry
+numbers are not seen at the ports, so when several entries are idle the
+model's choice among them can differ from the RTL's.
 
 The stride table follows ``interface.rst`` record by record in retire order.
 Every record looks up its own PC in the whole table, so every record has a
@@ -1120,24 +1142,28 @@ Scoreboard
 
 Every request transferred on ``m_l2_req`` must satisfy all of:
 
-* its physical line is a page of the current ASID (or the previous one up to
-  two cycles after a switch) whose page has R, U and cacheable and no fault,
+* its physical line is a page of the current ASID (or of the previous one in
+  the cycle of a switch only, when the head of the output queue can still
+  transfer) whose page has R, U and cacheable and no fault,
 * it matches an expected or allowed model candidate of the current context,
-  with the previous context accepted only up to two cycles after a switch,
+  with the previous context accepted only in the cycle of a switch (the
+  model's ``mpf_model_min_epoch``),
 * its line was not requested among the previous 64 requests, counting two
   withdrawn entries for each switch or flush,
-* a value read tag is not in use by a read the L2 has not answered,
 * it did not transfer after the first edge at which ``s_ctx_xlat_en`` is
   low, nor up to the second edge after it is high again (``interface.rst``,
   translation disabled).
 
 The request payload must hold until the transfer, and ``m_l2_req_valid``
 may fall without a transfer only within four cycles of a switch or flush, or
-at the second edge with ``s_ctx_xlat_en`` low.
-Every walk must carry the current ASID, use an id that is not outstanding
-and differ in VPN from the other outstanding walk. While ``rst_n`` is low
-every valid and ready output must be low, and outside reset both response
-readies must be high. A watchdog fails the test after 4,000 cycles without a
+at the second edge with ``s_ctx_xlat_en`` low. No request whose line is a
+page of the previous ASID only may be presented after the cycle of a switch.
+Every walk must carry the current ASID (the previous one only in the cycle of
+a switch) and differ in VPN from the other outstanding walk. A waiting walk
+must hold its ASID, and a walk waiting in the cycle of a switch must be gone
+in the next cycle, as must every walk with the previous ASID. While ``rst_n``
+is low every valid and ready output must be low, and outside reset both
+response readies must be high. A watchdog fails the test after 4,000 cycles without a
 retire, transfer, answer or register access (20,000 for trace tests).
 
 At the end of a test the testbench waits until the retire queue is empty, no
@@ -1159,7 +1185,10 @@ then reads every counter over APB and checks:
    * - ``WALKS``
      - Equal to the walks seen.
    * - ``DROP_RSP_UNMATCHED``, ``DROP_TLB_UNMATCHED``
-     - At least the injected unmatched answers.
+     - At least the answers that match no live request: injected answers,
+       answers to requests accepted before a reset, answers after a switch
+       to requests accepted up to its cycle, and walk answers from the
+       cycle of a flush on to walks accepted before it.
    * - ``OBS_RECOGNIZED``, ``LINKS_ALLOCATED``, ``DROP_OB_EXPIRE``,
        ``DROP_OB_PURGE``, ``OB_SUPERSEDED``
      - Equal to the model when the test asks for it and neither side lost an
@@ -1449,6 +1478,45 @@ Tests
        stride's direction. The stride prefetches of each PC, told apart by
        ``pf_id``, are lines of that list in its order with none twice, and
        the prefetches plus the candidate drops equal the hand count.
+   * - ``switch_head``
+     - A stride load at a stride of ``0x3000`` under ASIDs 2378 and 42146,
+       walks answered in 8 cycles, and 16 rounds of one confident record
+       followed by a switch 1 to 8 cycles after its walk answer, then 60
+       idle cycles. No request of the old context is presented after the
+       cycle of the switch.
+   * - ``switch_walk``
+     - The rounds of ``switch_head`` with the switch 1 to 16 cycles after the
+       confident record, while its candidate waits for its walk. No walk is
+       presented after the switch, because nothing has retired in the new
+       context, and no request of the old context is presented after it.
+   * - ``switch_answers``
+     - A run-ahead producer stepping one line per instance, trained with
+       answers returned, then 15 value reads accepted with their answers
+       held and the L2 not ready. The L2 answers all 15 from the cycle after
+       the switch on, one a cycle, and ``DROP_RSP_UNMATCHED`` rises by 15.
+   * - ``acc_many_links``
+     - ``THRESH.LINK`` 1, ``REENABLE`` ``0xfffff`` and no feedback. Each
+       producer has four consumers at offsets 0, 128, 256 and 384 in retire
+       groups of two, two and one, each producer retires three times in a row
+       with a value on a new page, for 40 rounds of 32 producers (128 links),
+       and after a reset of 8 producers (32 links). No link issues while the
+       model's monitor has had it disabled for 128 cycles, every link that
+       stops issuing is disabled in the model, at least 64 links stop with
+       128 links and all 32 with 32 links, and ``DROP_DISABLED`` rises.
+   * - ``reset_walk_reserved``
+     - A stride load's walk, accepted and held by the L2 TLB with the
+       translation it read, a flush that moves the page, a reset of the
+       block alone, and a second stride load whose first target lies on the
+       moved page. The held walk is answered right after the new walk is
+       accepted. No walk id is sent while its walk is held, the old answer is
+       counted in ``DROP_TLB_UNMATCHED``, and prefetches go to the new
+       physical page only.
+   * - ``reset_read_reserved``
+     - The run-ahead loop of ``switch_answers`` with 8 value reads held at
+       the L2 across a reset of the block alone, then the loop trained again.
+       Value reads issue after the reset on tags the L2 does not hold, the
+       held answers come after them, and ``DROP_RSP_UNMATCHED`` equals those
+       8 answers.
    * - ``kernel_*``
      - SpMV, list, tree, hash, index sort and dense stride traces. Training
        drops (``DROP_RECORD``, ``DROP_LINK_QUEUE``, ``DROP_OB_EXPIRE``) are 0,
