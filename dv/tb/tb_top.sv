@@ -214,12 +214,10 @@ module tb_top;
       reset_request--;
     end else begin
       if (!rst_n) begin
-        // the power-on reset ends with the first reset
         if (reset_release == 0) rst_por_n = 1'b1;
         reset_release = cycle;
       end
       rst_n = 1'b1;
-      rst_por_n = 1'b1;
     end
 
     drive_retire(!rst_n);
