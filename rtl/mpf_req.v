@@ -3,9 +3,10 @@
 module mpf_req (
     input wire clk,
     input wire rst_n,
+    input wire rst_por_n,
 
     // context
-    input wire                   ctx_switch,
+    input wire                   s_ctx_switch,
     input wire [ `MPF_GEN_W-1:0] ctx_gen,
     input wire                   xlat_flush,
     input wire [`MPF_TGEN_W-1:0] xlat_tgen,
@@ -119,6 +120,7 @@ module mpf_req (
   reg [ORTS-1:0] ort_valid_reg;
   reg [ORTS-1:0] ort_stale_reg;
   reg [ORTS-1:0] ort_issued_reg;
+  wire [ORTS-1:0] ort_busy = ort_valid_reg | ort_issued_reg;
   reg [`MPF_PA_LINE_W-1:0] ort_pa_line_reg[0:ORTS-1];
   reg [`MPF_VA_LINE_W-1:0] ort_va_line_reg[0:ORTS-1];
 
@@ -194,6 +196,7 @@ module mpf_req (
   wire xreq_tlb_stale = xreq_fire & ~xreq_stale & (s_xreq_tgen != xlat_tgen);
   wire xreq_live = xreq_fire & ~xreq_stale & ~xreq_tlb_stale;
   wire filter_hit;
+  wire filter_read_hit;
 
   reg [VBUFS-1:0] xreq_vbuf_match;
   reg [VBUFS-1:0] lread_vbuf_match;
@@ -220,7 +223,7 @@ module mpf_req (
   wire [OWNERS-1:0] lread_vbuf_pick_all = lowest({{(OWNERS - VBUFS) {1'b0}}, lread_vbuf_match});
   wire [OWNERS-1:0] xreq_ort_pick_all = lowest(widen_ort(xreq_ort_match));
   wire [OWNERS-1:0] lread_ort_pick_all = lowest(widen_ort(lread_ort_match));
-  wire [OWNERS-1:0] ort_alloc_pick_all = lowest(widen_ort(~ort_valid_reg));
+  wire [OWNERS-1:0] ort_alloc_pick_all = lowest(widen_ort(~ort_busy));
   wire [VBUFS-1:0] xreq_vbuf_pick = xreq_vbuf_pick_all[VBUFS-1:0];
   wire [VBUFS-1:0] lread_vbuf_pick = lread_vbuf_pick_all[VBUFS-1:0];
   wire [VBUF_W-1:0] xreq_vbuf_index = encode(xreq_vbuf_pick_all) [VBUF_W-1:0];
@@ -229,31 +232,42 @@ module mpf_req (
   wire [ORT_W-1:0] lread_ort_index = encode(lread_ort_pick_all) [ORT_W-1:0];
   wire [ORT_W-1:0] ort_alloc_index = encode(ort_alloc_pick_all) [ORT_W-1:0];
 
-  // value read outcome, in priority order
+  // value read outcome, in priority order; a prefetch of the line in the filter
+  // does not stop a value read
   wire read_live = xreq_live & xreq_read;
   wire read_vbuf = read_live & (|xreq_vbuf_match);
   wire read_ort = read_live & ~read_vbuf & (|xreq_ort_match);
   wire read_rest = read_live & ~read_vbuf & ~read_ort;
-  wire read_dup = read_rest & filter_hit;
-  wire read_full = read_rest & ~filter_hit & (&ort_valid_reg);
-  wire read_issue = read_rest & ~filter_hit & ~(&ort_valid_reg);
+  wire read_dup = read_rest & filter_read_hit;
+  wire read_full = read_rest & ~filter_read_hit & (&ort_busy);
+  wire read_issue = read_rest & ~filter_read_hit & ~(&ort_busy);
   wire prefetch_dup = xreq_live & ~xreq_read & filter_hit;
   wire prefetch_issue = xreq_live & ~xreq_read & ~filter_hit;
   wire push = read_issue | prefetch_issue;
 
+  // A request or local read taken in the cycle of a context switch is of the old
+  // generation and is dropped. The port arrives late, so it gates only the
+  // enables and counts, never the lookups.
+  wire xreq_switch = xreq_fire & ~xreq_stale & s_ctx_switch;
+  wire enqueue = push & ~s_ctx_switch;
+  wire ort_alloc = read_issue & ~s_ctx_switch;
+
   mpf_req_filter u_filter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .lookup_line (s_xreq_pa_line),
-      .lookup_hit  (filter_hit),
-      .insert_valid(push),
-      .insert_line (s_xreq_pa_line)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lookup_line    (s_xreq_pa_line),
+      .lookup_hit     (filter_hit),
+      .lookup_read_hit(filter_read_hit),
+      .insert_valid   (enqueue),
+      .insert_line    (s_xreq_pa_line),
+      .insert_read    (xreq_read)
   );
 
   // local reads
   wire lread_fire = s_lread_valid & s_lread_ready;
   wire lread_stale = lread_fire & (s_lread_gen != ctx_gen);
   wire lread_live = lread_fire & ~lread_stale;
+  wire lread_switch = lread_live & s_ctx_switch;
   wire lread_vbuf = lread_live & (|lread_vbuf_match);
   wire lread_ort = lread_live & ~lread_vbuf & (|lread_ort_match);
 
@@ -264,8 +278,8 @@ module mpf_req (
   // head of the output queue
   wire head_fire = rst_n & queue_valid_reg[0] & ~xlat_flush & m_l2_req_ready;
   wire head_read_fire = head_fire & (queue_type_reg[0] == `MPF_REQ_VREAD);
-  wire withdraw = ctx_switch | xlat_flush;
-  wire withdraw_tlb = ~ctx_switch & flush_tlb;
+  wire withdraw = s_ctx_switch | xlat_flush;
+  wire withdraw_tlb = ~s_ctx_switch & flush_tlb;
   wire [1:0] withdrawn = withdraw ? {queue_valid_reg[1], queue_valid_reg[0] & ~head_fire} : 2'b00;
 
   reg [ORTS-1:0] ort_issued_now;
@@ -282,9 +296,8 @@ module mpf_req (
 
   // l2 responses
   wire rsp_fire = m_l2_rsp_valid & rst_n;
-  wire rsp_known = ort_valid_reg[m_l2_rsp_tag] & ort_issued_reg[m_l2_rsp_tag] &
-      (ort_pa_line_reg[m_l2_rsp_tag] == m_l2_rsp_line);
-  wire rsp_live = rsp_fire & rsp_known & ~ort_stale_reg[m_l2_rsp_tag];
+  wire rsp_known = ort_issued_reg[m_l2_rsp_tag] & (ort_pa_line_reg[m_l2_rsp_tag] == m_l2_rsp_line);
+  wire rsp_live = rsp_fire & rsp_known & ort_valid_reg[m_l2_rsp_tag] & ~ort_stale_reg[m_l2_rsp_tag];
   wire rsp_free = rsp_fire & rsp_known;
   wire rsp_error = rsp_live & m_l2_rsp_error;
   wire rsp_good = rsp_live & ~m_l2_rsp_error;
@@ -339,8 +352,8 @@ module mpf_req (
   // delivery, round robin from the entry after the last one served
   wire [OWNERS-1:0] word_from_ptr = word_pending & ({OWNERS{1'b1}} << word_ptr_reg);
   wire [OWNERS-1:0] note_from_ptr = note_pending & ({OWNERS{1'b1}} << note_ptr_reg);
-  wire word_send = (|word_pending) & ~ctx_switch;
-  wire note_send = (|note_pending) & ~ctx_switch;
+  wire word_send = (|word_pending) & ~s_ctx_switch;
+  wire note_send = (|note_pending) & ~s_ctx_switch;
   wire [OWNERS-1:0] word_pick_onehot = lowest((|word_from_ptr) ? word_from_ptr : word_pending);
   wire [OWNERS-1:0] note_pick_onehot = lowest((|note_from_ptr) ? note_from_ptr : note_pending);
   wire [OWNER_W-1:0] word_pick = encode(word_pick_onehot);
@@ -383,31 +396,54 @@ module mpf_req (
   end
 
   // read table, lines written into the free entry before the filter decides
-  wire line_write = xreq_fire & xreq_read & ~(&ort_valid_reg);
+  wire line_write = xreq_fire & xreq_read & ~(&ort_busy);
+  reg [ORTS-1:0] ort_answered;
+
+  always @(*) begin : p_ort_answered
+    integer o;
+
+    for (o = 0; o < ORTS; o = o + 1) begin
+      ort_answered[o] = rsp_free & (m_l2_rsp_tag == o[ORT_W-1:0]);
+    end
+  end
 
   always @(posedge clk) begin : p_ort_valid
     integer o;
 
     if (!rst_n) begin
-      ort_valid_reg  <= {ORTS{1'b0}};
-      ort_stale_reg  <= {ORTS{1'b0}};
+      ort_valid_reg <= {ORTS{1'b0}};
+      ort_stale_reg <= {ORTS{1'b0}};
+    end else begin
+      for (o = 0; o < ORTS; o = o + 1) begin
+        if (s_ctx_switch & ort_valid_reg[o]) begin
+          ort_stale_reg[o] <= 1'b1;
+        end
+        if (ort_answered[o] | ort_withdrawn[o]) begin
+          ort_valid_reg[o] <= 1'b0;
+        end
+      end
+      if (ort_alloc) begin
+        ort_valid_reg[ort_alloc_index] <= 1'b1;
+        ort_stale_reg[ort_alloc_index] <= 1'b0;
+      end
+    end
+  end
+
+  // The L2 still answers a read it accepted before a reset of the block alone,
+  // so the issued bit is cleared only by that answer or by power-on reset, and
+  // keeps the tag out of use until then.
+  always @(posedge clk) begin : p_ort_issued
+    integer o;
+
+    if (!rst_por_n) begin
       ort_issued_reg <= {ORTS{1'b0}};
     end else begin
       for (o = 0; o < ORTS; o = o + 1) begin
         if (ort_issued_now[o]) begin
           ort_issued_reg[o] <= 1'b1;
+        end else if (ort_answered[o]) begin
+          ort_issued_reg[o] <= 1'b0;
         end
-        if (ctx_switch & ort_valid_reg[o]) begin
-          ort_stale_reg[o] <= 1'b1;
-        end
-        if ((rsp_free & (m_l2_rsp_tag == o[ORT_W-1:0])) | ort_withdrawn[o]) begin
-          ort_valid_reg[o] <= 1'b0;
-        end
-      end
-      if (read_issue) begin
-        ort_valid_reg[ort_alloc_index]  <= 1'b1;
-        ort_stale_reg[ort_alloc_index]  <= 1'b0;
-        ort_issued_reg[ort_alloc_index] <= 1'b0;
       end
     end
   end
@@ -442,7 +478,7 @@ module mpf_req (
 
   // waiter updates, one cycle behind the lookups and answers
   always @(posedge clk) begin
-    if (!rst_n || ctx_switch) begin
+    if (!rst_n || s_ctx_switch) begin
       join_valid_reg   <= 1'b0;
       local_valid_reg  <= 1'b0;
       answer_valid_reg <= 1'b0;
@@ -491,7 +527,7 @@ module mpf_req (
       on_answer = answer_valid_reg & (wait_state_reg[w] == WAIT_ORT) &
           (wait_ort_reg[w] == answer_tag_reg);
       dropped = (wait_state_reg[w] == WAIT_ORT) & ort_withdrawn[wait_ort_reg[w]];
-      if (!rst_n || ctx_switch) begin
+      if (!rst_n || s_ctx_switch) begin
         wait_state_reg[w] <= WAIT_IDLE;
       end else if (join_valid_reg & (join_owner_reg == w[OWNER_W-1:0])) begin
         wait_gen_reg[w]    <= join_gen_reg;
@@ -551,7 +587,7 @@ module mpf_req (
       if (head_fire) begin
         queue_valid_reg <= {1'b0, queue_valid_reg[1]};
       end
-      if (push) begin
+      if (enqueue) begin
         if (head_fire | ~queue_valid_reg[0]) begin
           queue_valid_reg <= {1'b0, 1'b1};
         end else begin
@@ -633,9 +669,9 @@ module mpf_req (
   always @(*) begin
     cnt_next = {(`MPF_NUM_CNT * `MPF_CNT_INC_W) {1'b0}};
     cnt_next[`MPF_CNT_DROP_STALE*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] =
-        {2'b00, xreq_stale} + {2'b00, lread_stale};
+        {2'b00, xreq_stale | xreq_switch} + {2'b00, lread_stale | lread_switch};
     cnt_next[`MPF_CNT_DROP_TLB_STALE*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] =
-        {2'b00, xreq_tlb_stale} + (withdraw_tlb ? {2'b00, withdrawn[0]} +
+        {2'b00, xreq_tlb_stale & ~s_ctx_switch} + (withdraw_tlb ? {2'b00, withdrawn[0]} +
         {2'b00, withdrawn[1]} : 3'd0);
     cnt_next[`MPF_CNT_DROP_WITHDRAW*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] =
         withdraw_tlb ? 3'd0 : {2'b00, withdrawn[0]} + {2'b00, withdrawn[1]};
@@ -643,9 +679,11 @@ module mpf_req (
       2'b00, note_valid_reg & note_full_reg
     };
     cnt_next[`MPF_CNT_DROP_FILTER*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = {
-      2'b00, read_dup | prefetch_dup
+      2'b00, (read_dup | prefetch_dup) & ~s_ctx_switch
     };
-    cnt_next[`MPF_CNT_DROP_ORT_FULL*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = {2'b00, read_full};
+    cnt_next[`MPF_CNT_DROP_ORT_FULL*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = {
+      2'b00, read_full & ~s_ctx_switch
+    };
     cnt_next[`MPF_CNT_DROP_RSP_UNMATCHED*`MPF_CNT_INC_W+:`MPF_CNT_INC_W] = {
       2'b00, rsp_fire & ~rsp_live
     };
@@ -670,8 +708,8 @@ module mpf_req (
   end
 
   // ports
-  assign s_xreq_ready      = rst_n & ~withdraw & ~queue_valid_reg[1];
-  assign s_lread_ready     = rst_n & ~withdraw;
+  assign s_xreq_ready      = rst_n & ~xlat_flush & ~queue_valid_reg[1];
+  assign s_lread_ready     = rst_n & ~xlat_flush;
   assign m_l2_rsp_ready    = rst_n;
   assign m_l2_req_valid    = rst_n & queue_valid_reg[0] & ~xlat_flush;
   assign m_l2_req_type     = queue_type_reg[0];

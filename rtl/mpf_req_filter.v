@@ -6,14 +6,17 @@ module mpf_req_filter (
 
     input  wire [`MPF_PA_LINE_W-1:0] lookup_line,
     output wire                      lookup_hit,
+    output wire                      lookup_read_hit,
 
     input wire                      insert_valid,
-    input wire [`MPF_PA_LINE_W-1:0] insert_line
+    input wire [`MPF_PA_LINE_W-1:0] insert_line,
+    input wire                      insert_read
 );
 
   localparam integer PTR_W = `MPF_FILTER_IDX_W;
 
   reg [`MPF_FILTER_ENTRIES-1:0] valid_reg;
+  reg [`MPF_FILTER_ENTRIES-1:0] read_reg;
   reg [     `MPF_PA_LINE_W-1:0] line_reg  [0:`MPF_FILTER_ENTRIES-1];
   reg [              PTR_W-1:0] ptr_reg;
   reg [`MPF_FILTER_ENTRIES-1:0] match;
@@ -26,7 +29,9 @@ module mpf_req_filter (
     end
   end
 
-  assign lookup_hit = |match;
+  // either kind, and value reads only
+  assign lookup_hit      = |match;
+  assign lookup_read_hit = |(match & read_reg);
 
   // oldest entry replaced
   always @(posedge clk) begin
@@ -42,6 +47,7 @@ module mpf_req_filter (
   always @(posedge clk) begin
     if (insert_valid) begin
       line_reg[ptr_reg] <= insert_line;
+      read_reg[ptr_reg] <= insert_read;
     end
   end
 

@@ -73,8 +73,7 @@ task automatic case_withdraw();
   send(`MPF_REQ_PF_L2, line_at(10));
   send(`MPF_REQ_VREAD, line_at(11), 3, 0);
   ticks(2);
-  ctx_switch = 1'b1;
-  ctx_gen = ctx_gen + 1'b1;
+  s_ctx_switch = 1'b1;
   tick();
   ticks(3);
   expect_total("DROP_WITHDRAW", `MPF_CNT_DROP_WITHDRAW, 2, 2);
@@ -231,8 +230,7 @@ task automatic case_errors_unmatched();
   answer(1, line_at(401));
   ticks(2);
   // a read in flight across a switch is answered stale
-  ctx_switch = 1'b1;
-  ctx_gen = ctx_gen + 1'b1;
+  s_ctx_switch = 1'b1;
   tick();
   answer(2, line_at(402));
   ticks(4);
@@ -241,8 +239,165 @@ task automatic case_errors_unmatched();
   end_case("errors_unmatched");
 endtask
 
+// The switch acts in its own cycle S. The head can still transfer in S, a request
+// taken in S is of the old generation, and the rest of the queue is withdrawn.
+task automatic case_switch_cycle();
+  begin_case("switch_cycle");
+  l2_auto = 1'b0;
+  m_l2_req_ready = 1'b0;
+  send(`MPF_REQ_PF_L2, line_at(600));
+  ticks(2);
+  present(`MPF_REQ_PF_L1, line_at(601));
+  m_l2_req_ready = 1'b1;
+  s_ctx_switch   = 1'b1;
+  tick();
+  ticks(3);
+  expect_total("ISSUE_PF_L2 with the head in S", `MPF_CNT_ISSUE_PF_L2, 1, 1);
+  expect_total("ISSUE_PF_L1 of the request in S", `MPF_CNT_ISSUE_PF_L1, 0, 0);
+  expect_total("DROP_STALE of the request in S", `MPF_CNT_DROP_STALE, 1, 1);
+  expect_total("DROP_WITHDRAW with only the head queued", `MPF_CNT_DROP_WITHDRAW, 0, 0);
+  // head transfers in S, the value read behind it is withdrawn with its entry,
+  // and a value read taken in S gets no entry
+  m_l2_req_ready = 1'b0;
+  send(`MPF_REQ_PF_L2, line_at(602));
+  send(`MPF_REQ_VREAD, line_at(603), 1, 0);
+  ticks(2);
+  m_l2_req_ready = 1'b1;
+  s_ctx_switch   = 1'b1;
+  tick();
+  present(`MPF_REQ_VREAD, line_at(604), 2, 0);
+  s_ctx_switch = 1'b1;
+  tick();
+  ticks(3);
+  expect_total("ISSUE_PF_L2", `MPF_CNT_ISSUE_PF_L2, 2, 2);
+  expect_total("ISSUE_VREAD", `MPF_CNT_ISSUE_VREAD, 0, 0);
+  expect_total("DROP_WITHDRAW", `MPF_CNT_DROP_WITHDRAW, 1, 1);
+  expect_total("DROP_STALE", `MPF_CNT_DROP_STALE, 2, 2);
+  // the withdrawn read entered the filter, the requests taken in S did not
+  send(`MPF_REQ_PF_L1, line_at(601));
+  send(`MPF_REQ_VREAD, line_at(603), 3, 0);
+  send(`MPF_REQ_VREAD, line_at(604), 4, 0);
+  ticks(3);
+  expect_total("ISSUE_PF_L1 after the switches", `MPF_CNT_ISSUE_PF_L1, 1, 1);
+  expect_total("ISSUE_VREAD after the switches", `MPF_CNT_ISSUE_VREAD, 1, 1);
+  expect_total("DROP_FILTER", `MPF_CNT_DROP_FILTER, 1, 1);
+  end_case("switch_cycle");
+endtask
+
+// Fifteen reads held by the L2, the last accepted in the switch cycle, are all
+// answered from S + 1 on, and every answer is counted and frees its entry.
+task automatic case_switch_answers();
+  begin_case("switch_answers");
+  l2_auto = 1'b0;
+  m_l2_req_ready = 1'b1;
+  for (int i = 0; i < 14; i++) send(`MPF_REQ_VREAD, line_at(650 + i), i, 0);
+  tick();
+  m_l2_req_ready = 1'b0;
+  send(`MPF_REQ_VREAD, line_at(664), 14, 0);
+  ticks(2);
+  m_l2_req_ready = 1'b1;
+  s_ctx_switch   = 1'b1;
+  tick();
+  for (int i = 0; i < 15; i++) answer(i, line_at(650 + i));
+  ticks(4);
+  expect_total("ISSUE_VREAD before and in S", `MPF_CNT_ISSUE_VREAD, 15, 15);
+  expect_total("DROP_RSP_UNMATCHED", `MPF_CNT_DROP_RSP_UNMATCHED, 15, 15);
+  for (int i = 0; i < 16; i++) send(`MPF_REQ_VREAD, line_at(680 + i), i, 0);
+  ticks(3);
+  expect_total("ISSUE_VREAD with every entry freed", `MPF_CNT_ISSUE_VREAD, 31, 31);
+  expect_total("DROP_ORT_FULL", `MPF_CNT_DROP_ORT_FULL, 0, 0);
+  end_case("switch_answers");
+endtask
+
+// Filter entries have a kind. A value read follows a prefetch of its line, a
+// prefetch never follows either, and a value read never follows a value read.
+task automatic case_read_after_prefetch();
+  begin_case("read_after_prefetch");
+  l2_auto = 1'b0;
+  m_l2_req_ready = 1'b1;
+  send(`MPF_REQ_PF_L2, line_at(700));
+  send(`MPF_REQ_VREAD, line_at(700), 1, 2);
+  ticks(2);
+  send(`MPF_REQ_VREAD, line_at(700), 2, 3);
+  send(`MPF_REQ_PF_L1, line_at(700));
+  answer(0, line_at(700));
+  ticks(4);
+  send(`MPF_REQ_VREAD, line_at(700), 3, 4);
+  send(`MPF_REQ_VREAD, line_at(701), 4, 0);
+  send(`MPF_REQ_PF_L2, line_at(701));
+  ticks(2);
+  answer(0, line_at(701));
+  ticks(4);
+  expect_total("ISSUE_VREAD", `MPF_CNT_ISSUE_VREAD, 2, 2);
+  expect_total("DROP_FILTER with the value buffer", `MPF_CNT_DROP_FILTER, 2, 2);
+  // a flush empties the value buffer and keeps the filter
+  xlat_flush = 1'b1;
+  xlat_tgen  = xlat_tgen + 1'b1;
+  tick();
+  ticks(2);
+  send(`MPF_REQ_VREAD, line_at(700), 5, 0);
+  send(`MPF_REQ_PF_L2, line_at(700));
+  send(`MPF_REQ_VREAD, line_at(701), 6, 0);
+  ticks(4);
+  expect_total("ISSUE_PF_L2", `MPF_CNT_ISSUE_PF_L2, 1, 1);
+  expect_total("ISSUE_PF_L1", `MPF_CNT_ISSUE_PF_L1, 0, 0);
+  expect_total("ISSUE_VREAD after the flush", `MPF_CNT_ISSUE_VREAD, 2, 2);
+  expect_total("DROP_FILTER", `MPF_CNT_DROP_FILTER, 5, 5);
+  end_case("read_after_prefetch");
+endtask
+
+// Reads the L2 accepted before a reset by rst_n alone keep their tags until their
+// answers, which are discarded and counted.
+task automatic case_reset_reserved();
+  begin_case("reset_reserved");
+  l2_auto = 1'b0;
+  m_l2_req_ready = 1'b1;
+  for (int i = 0; i < 4; i++) send(`MPF_REQ_VREAD, line_at(800 + i), i, 0);
+  ticks(2);
+  answer(1, line_at(801));
+  ticks(4);
+  // The L2 presents the answer of tag 2 during the reset and holds it, because
+  // m_l2_rsp_ready is low, so it transfers in the first cycle after the reset.
+  rst_n = 1'b0;
+  m_l2_req_ready = 1'b1;
+  tick();
+  m_l2_rsp_valid = 1'b1;
+  m_l2_rsp_tag   = 4'd2;
+  m_l2_rsp_line  = line_at(802);
+  m_l2_rsp_data  = line_data(line_at(802));
+  m_l2_rsp_error = 1'b0;
+  ticks(2);
+  rst_n = 1'b1;
+  ref_reset(1'b0);
+  issued_window.delete();
+  foreach (ref_total[i]) ref_total[i] = 0;
+  tick();
+  m_l2_rsp_valid = 1'b0;
+  expect_total("DROP_RSP_UNMATCHED of the held answer", `MPF_CNT_DROP_RSP_UNMATCHED, 1, 1);
+  // tags 0 and 3 stay reserved; a read of a reserved line takes a free tag
+  send(`MPF_REQ_VREAD, line_at(800), 10, 1);
+  send(`MPF_REQ_VREAD, line_at(810), 11, 2);
+  ticks(2);
+  answer(0, line_at(800));
+  answer(1, line_at(800));
+  ticks(4);
+  expect_total("DROP_RSP_UNMATCHED", `MPF_CNT_DROP_RSP_UNMATCHED, 2, 2);
+  // with tag 3 reserved and tag 2 in flight, the fifteenth read finds no entry
+  for (int i = 0; i < 15; i++) send(`MPF_REQ_VREAD, line_at(820 + i), 12 + i, 0);
+  ticks(3);
+  expect_total("DROP_ORT_FULL with tag 3 reserved", `MPF_CNT_DROP_ORT_FULL, 1, 1);
+  answer(3, line_at(803));
+  send(`MPF_REQ_VREAD, line_at(840), 30, 0);
+  ticks(3);
+  expect_total("DROP_RSP_UNMATCHED of every pre-reset read", `MPF_CNT_DROP_RSP_UNMATCHED, 3, 3);
+  expect_total("ISSUE_VREAD", `MPF_CNT_ISSUE_VREAD, 17, 17);
+  expect_total("DROP_ORT_FULL", `MPF_CNT_DROP_ORT_FULL, 1, 1);
+  end_case("reset_reserved");
+endtask
+
 // random reads, local reads and prefetches over a small set of lines
 task automatic case_random(int cycles, int ready, int lat_lo, int lat_hi);
+  int resets = 0;
   begin_case($sformatf("random ready %0d latency %0d-%0d", ready, lat_lo, lat_hi));
   ready_pct = ready;
   lat_min   = lat_lo;
@@ -273,14 +428,15 @@ task automatic case_random(int cycles, int ready, int lat_lo, int lat_hi);
     end
     pick = $urandom_range(999);
     if (pick < 4) begin
-      ctx_switch = 1'b1;
-      ctx_gen = ctx_gen + 1'b1;
-      s_xreq_gen = ctx_gen - 1'b1;
+      s_ctx_switch = 1'b1;
     end else if (pick < 8) begin
       xlat_flush = 1'b1;
       xlat_tgen  = xlat_tgen + 1'b1;
     end else if (pick < 10) begin
       xlat_flush = 1'b1;
+    end else if (pick < 11) begin
+      block_reset();
+      resets++;
     end
     tick();
   end
@@ -290,6 +446,8 @@ task automatic case_random(int cycles, int ready, int lat_lo, int lat_hi);
   error_pct = 0;
   bogus_pct = 0;
   ticks(lat_hi + 20);
+  $display("- random: %0d resets of the block alone, %0d unmatched answers", resets,
+           ref_total[`MPF_CNT_DROP_RSP_UNMATCHED]);
   expect_total("random value reads issued", `MPF_CNT_ISSUE_VREAD, 20, cycles);
   expect_total("random prefetches issued", `MPF_CNT_ISSUE_PF_L2, 10, cycles);
   end_case("random");
@@ -305,6 +463,10 @@ task automatic run_cases();
   case_filter_window();
   case_ort_full();
   case_errors_unmatched();
+  case_switch_cycle();
+  case_switch_answers();
+  case_read_after_prefetch();
+  case_reset_reserved();
   case_random(4000, 100, 2, 8);
   case_random(4000, 50, 5, 40);
   case_random(4000, 20, 1, 3);

@@ -10,6 +10,11 @@ typedef struct {
 } ref_req_t;
 
 typedef struct {
+  bit [`MPF_PA_LINE_W-1:0] line;
+  bit read;
+} ref_entry_t;
+
+typedef struct {
   bit valid;
   bit issued;
   bit stale;
@@ -33,7 +38,7 @@ localparam int RefWord = 2;
 localparam int RefNote = 3;
 
 // state
-bit [`MPF_PA_LINE_W-1:0] ref_window[$];
+ref_entry_t ref_window[$];
 ref_req_t ref_queue[$];
 ref_read_t ref_reads[`MPF_ORT_ENTRIES];
 bit ref_slot_valid[`MPF_VBUF_ENTRIES];
@@ -77,10 +82,16 @@ int unsigned ref_cnt[`MPF_NUM_CNT];
 // totals over a run, for the cases that must reach a condition
 longint ref_total[`MPF_NUM_CNT];
 
-function automatic void ref_reset();
+// A read the L2 accepted stays reserved across a reset by rst_n alone, and only
+// a power-on reset forgets it.
+function automatic void ref_reset(bit power_on);
   ref_window.delete();
   ref_queue.delete();
-  foreach (ref_reads[i]) ref_reads[i] = '{default: 0};
+  foreach (ref_reads[i]) begin
+    if (power_on) ref_reads[i] = '{default: 0};
+    ref_reads[i].valid = 1'b0;
+    ref_reads[i].stale = 1'b0;
+  end
   foreach (ref_slot_valid[i]) ref_slot_valid[i] = 1'b0;
   ref_slot_ptr = 0;
   foreach (ref_wait[i]) ref_wait[i].state = RefIdle;
@@ -96,8 +107,9 @@ function automatic void ref_reset();
   foreach (ref_cnt[i]) ref_cnt[i] = 0;
 endfunction
 
-function automatic bit ref_in_window(bit [`MPF_PA_LINE_W-1:0] line);
-  foreach (ref_window[i]) if (ref_window[i] == line) return 1'b1;
+// a prefetch meets either kind of entry, a value read only a value read
+function automatic bit ref_in_window(bit [`MPF_PA_LINE_W-1:0] line, bit read);
+  foreach (ref_window[i]) if (ref_window[i].line == line && (ref_window[i].read || !read)) return 1'b1;
   return 1'b0;
 endfunction
 
@@ -132,11 +144,11 @@ typedef struct {
 } ref_in_t;
 
 function automatic bit ref_xreq_ready(ref_in_t in);
-  return !(in.switch_event || in.flush) && ref_queue.size() < 2;
+  return !in.flush && ref_queue.size() < 2;
 endfunction
 
 function automatic bit ref_lread_ready(ref_in_t in);
-  return !(in.switch_event || in.flush);
+  return !in.flush;
 endfunction
 
 function automatic bit ref_req_valid(ref_in_t in);
@@ -165,10 +177,10 @@ function automatic void ref_step(ref_in_t in);
   int unsigned cnt[`MPF_NUM_CNT];
   ref_waiter_t next_wait[`MPF_CHASE_ENTRIES];
   bit pinned[`MPF_VBUF_ENTRIES];
-  bit x_fire, x_stale, x_tlb_stale, x_live, x_read;
+  bit x_fire, x_stale, x_switch, x_tlb_stale, x_live, x_read;
   bit x_slot_hit, x_read_hit, hit;
   int unsigned x_slot, x_read_index, alloc;
-  bit l_fire, l_live, l_slot_hit, l_read_hit;
+  bit l_fire, l_stale, l_live, l_slot_hit, l_read_hit;
   int unsigned l_slot, l_read_index;
   bit r_known, r_live, r_cached, found;
   int unsigned victim;
@@ -182,7 +194,8 @@ function automatic void ref_step(ref_in_t in);
   // translated request
   x_fire = in.x_valid && ref_xreq_ready(in);
   x_read = in.x_kind == `MPF_REQ_VREAD;
-  x_stale = x_fire && in.x_gen != in.gen;
+  // in the cycle of a context switch everything taken is of the old generation
+  x_stale = x_fire && (in.x_gen != in.gen || in.switch_event);
   x_tlb_stale = x_fire && !x_stale && in.x_tgen != in.tgen;
   x_live = x_fire && !x_stale && !x_tlb_stale;
   x_slot_hit = 1'b0;
@@ -200,12 +213,14 @@ function automatic void ref_step(ref_in_t in);
     x_read_index = i;
   end
   alloc = `MPF_ORT_ENTRIES;
-  for (int i = `MPF_ORT_ENTRIES - 1; i >= 0; i--) if (!ref_reads[i].valid) alloc = i;
-  hit = ref_in_window(in.x_pa);
+  for (int i = `MPF_ORT_ENTRIES - 1; i >= 0; i--)
+  if (!ref_reads[i].valid && !ref_reads[i].issued) alloc = i;
+  hit = ref_in_window(in.x_pa, in.x_kind == `MPF_REQ_VREAD);
 
   // local read
   l_fire = in.l_valid && ref_lread_ready(in);
-  l_live = l_fire && in.l_gen == in.gen;
+  l_stale = l_fire && (in.l_gen != in.gen || in.switch_event);
+  l_live = l_fire && !l_stale;
   l_slot_hit = 1'b0;
   l_slot = 0;
   for (int s = `MPF_VBUF_ENTRIES - 1; s >= 0; s--)
@@ -222,9 +237,8 @@ function automatic void ref_step(ref_in_t in);
   end
 
   // answer
-  r_known = in.r_valid && ref_reads[in.r_tag].valid && ref_reads[in.r_tag].issued &&
-      ref_reads[in.r_tag].pa == in.r_line;
-  r_live = r_known && !ref_reads[in.r_tag].stale;
+  r_known = in.r_valid && ref_reads[in.r_tag].issued && ref_reads[in.r_tag].pa == in.r_line;
+  r_live = r_known && ref_reads[in.r_tag].valid && !ref_reads[in.r_tag].stale;
   foreach (pinned[s]) pinned[s] = 1'b0;
   foreach (ref_wait[w]) if (ref_wait[w].state == RefWord) pinned[ref_wait[w].slot] = 1'b1;
   if (ref_join_valid && ref_join_wait.state == RefWord) pinned[ref_join_wait.slot] = 1'b1;
@@ -310,8 +324,8 @@ function automatic void ref_step(ref_in_t in);
   end
 
   // local read outcome
-  if (l_fire && !l_live) cnt[`MPF_CNT_DROP_STALE]++;
-  ref_local_valid = l_live && !in.switch_event;
+  if (l_stale) cnt[`MPF_CNT_DROP_STALE]++;
+  ref_local_valid = l_live;
   ref_local_owner = in.l_owner;
   ref_local_wait = '{default: 0};
   ref_local_wait.gen = in.l_owner_gen;
@@ -368,8 +382,6 @@ function automatic void ref_step(ref_in_t in);
     end
   end
 
-  ref_join_valid = ref_join_valid && !in.switch_event;
-
   // answer, for the waiters in the next cycle
   ref_answer_valid  = r_live && !in.switch_event;
   ref_answer_tag    = in.r_tag;
@@ -381,7 +393,10 @@ function automatic void ref_step(ref_in_t in);
   if (head_read) ref_reads[head_tag].issued = 1'b1;
   for (int i = 0; i < `MPF_ORT_ENTRIES; i++) begin
     if (in.switch_event && ref_reads[i].valid) ref_reads[i].stale = 1'b1;
-    if (r_known && in.r_tag == i) ref_reads[i].valid = 1'b0;
+    if (r_known && in.r_tag == i) begin
+      ref_reads[i].valid  = 1'b0;
+      ref_reads[i].issued = 1'b0;
+    end
     if (withdraw && ref_reads[i].valid && !ref_reads[i].issued) ref_reads[i].valid = 1'b0;
   end
   if (read_issue) ref_reads[alloc] = '{1'b1, 1'b0, 1'b0, in.x_pa, in.x_va};
@@ -421,7 +436,7 @@ function automatic void ref_step(ref_in_t in);
   end
   if (push) begin
     ref_queue.push_back('{in.x_kind, in.x_pa, read_issue ? alloc : 0, in.x_pf_id});
-    ref_window.push_back(in.x_pa);
+    ref_window.push_back('{in.x_pa, x_read});
     if (ref_window.size() > `MPF_FILTER_ENTRIES) void'(ref_window.pop_front());
   end
 

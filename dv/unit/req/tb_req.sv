@@ -8,10 +8,11 @@ module tb_req;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic rst_por_n = 1'b0;
   always #5 clk = ~clk;
 
   // dut ports
-  logic ctx_switch = 1'b0;
+  logic s_ctx_switch = 1'b0;
   logic [`MPF_GEN_W-1:0] ctx_gen = '0;
   logic xlat_flush = 1'b0;
   logic [`MPF_TGEN_W-1:0] xlat_tgen = '0;
@@ -66,7 +67,8 @@ module tb_req;
   mpf_req dut (
       .clk              (clk),
       .rst_n            (rst_n),
-      .ctx_switch       (ctx_switch),
+      .rst_por_n        (rst_por_n),
+      .s_ctx_switch     (s_ctx_switch),
       .ctx_gen          (ctx_gen),
       .xlat_flush       (xlat_flush),
       .xlat_tgen        (xlat_tgen),
@@ -123,7 +125,7 @@ module tb_req;
   int failed = 0;
   longint cycle = 0;
   longint issued_lines = 0;
-  bit [`MPF_PA_LINE_W-1:0] issued_window[$];
+  ref_entry_t issued_window[$];
 
   // l2 model: random ready, answers after a random latency
   typedef struct {
@@ -153,7 +155,7 @@ module tb_req;
 
   function automatic ref_in_t sample ();
     ref_in_t in;
-    in.switch_event = ctx_switch;
+    in.switch_event = s_ctx_switch;
     in.gen = ctx_gen;
     in.flush = xlat_flush;
     in.tgen = xlat_tgen;
@@ -230,11 +232,13 @@ module tb_req;
            "counter %0d increments %0d, expected %0d", i, m_cnt_inc[i*CntW+:CntW], ref_cnt[i]));
   endfunction
 
-  // l2 model, driven one step after each edge
+  // l2 model, driven one step after each edge; an answer not taken in reset is held
+  bit rsp_held = 1'b0;
+
   always @(posedge clk) begin
     #1;
-    if (l2_auto) begin
-      m_l2_req_ready = $urandom_range(99) < ready_pct;
+    if (l2_auto) m_l2_req_ready = $urandom_range(99) < ready_pct;
+    if (l2_auto && !rsp_held) begin
       m_l2_rsp_valid = 1'b0;
       if (pending.size() > 0 && pending[0].due <= cycle) begin
         m_l2_rsp_valid = 1'b1;
@@ -261,15 +265,24 @@ module tb_req;
     ref_in_t in;
     in = sample ();
     xreq_taken = rst_n && s_xreq_valid && s_xreq_ready;
+    rsp_held = m_l2_rsp_valid && m_l2_rsp_ready !== 1'b1;
     lread_taken = rst_n && s_lread_valid && s_lread_ready;
-    if (rst_n) begin
+    if (!rst_n) begin
+      if (m_l2_req_valid !== 1'b0 || m_l2_rsp_ready !== 1'b0 || m_word_valid !== 1'b0 ||
+          m_rnote_valid !== 1'b0 || m_issue_valid !== 1'b0 || s_xreq_ready !== 1'b0 ||
+          s_lread_ready !== 1'b0)
+        fail("valid or ready output high in reset");
+    end else begin
       compare(in);
       if (m_l2_req_valid && m_l2_req_ready) begin
-        // independent window check on what leaves the unit
+        // Independent window check on what leaves the unit: a line is prefetched at
+        // most once, and value-read at most once, within 64 requests.
+        bit read;
+        read = m_l2_req_type == `MPF_REQ_VREAD;
         foreach (issued_window[i])
-        if (issued_window[i] == m_l2_req_line)
-          fail($sformatf("line 0x%0h issued twice within 64 requests", m_l2_req_line));
-        issued_window.push_back(m_l2_req_line);
+        if (issued_window[i].line == m_l2_req_line && (issued_window[i].read || !read))
+          fail($sformatf("line 0x%0h issued again within 64 requests", m_l2_req_line));
+        issued_window.push_back('{m_l2_req_line, read});
         if (issued_window.size() > `MPF_FILTER_ENTRIES) void'(issued_window.pop_front());
         issued_lines++;
         if (m_l2_req_type == `MPF_REQ_VREAD && l2_auto)
@@ -278,41 +291,48 @@ module tb_req;
       end
       // withdrawn requests hold filter entries without issuing, so the issue
       // history restarts at every withdrawal
-      if (ctx_switch || xlat_flush) issued_window.delete();
+      if (s_ctx_switch || xlat_flush) issued_window.delete();
       ref_step(in);
     end
   end
 
+  // The generation advances at the end of the switch cycle, as mpf_dep does it.
   task automatic tick();
     @(posedge clk);
     cycle++;
     #1;
     if (xreq_taken) s_xreq_valid = 1'b0;
     if (lread_taken) s_lread_valid = 1'b0;
-    ctx_switch = 1'b0;
-    xlat_flush = 1'b0;
+    if (s_ctx_switch && rst_n) ctx_gen = ctx_gen + 1'b1;
+    s_ctx_switch = 1'b0;
+    xlat_flush   = 1'b0;
   endtask
 
   task automatic ticks(int count);
     repeat (count) tick();
   endtask
 
-  task automatic reset_unit();
+  // a power-on reset, or a reset of the block alone with the L2 still running
+  task automatic reset_unit(bit power_on = 1'b1);
     rst_n = 1'b0;
-    s_xreq_valid = 1'b0;
-    s_lread_valid = 1'b0;
+    if (power_on) rst_por_n = 1'b0;
+    s_xreq_valid   = 1'b0;
+    s_lread_valid  = 1'b0;
     m_l2_rsp_valid = 1'b0;
     pending.delete();
     issued_window.delete();
     repeat (3) @(posedge clk);
     #1;
+    cycle += 3;
     rst_n = 1'b1;
-    ref_reset();
+    rst_por_n = 1'b1;
+    ref_reset(power_on);
     foreach (ref_total[i]) ref_total[i] = 0;
   endtask
 
-  task automatic send(int unsigned kind, bit [`MPF_PA_LINE_W-1:0] pa, int unsigned owner = 0,
-                      int unsigned word = 0, bit [`MPF_PF_ID_W-1:0] pf_id = '0);
+  // a request on s_xreq from the next edge on, of the current generations
+  task automatic present(int unsigned kind, bit [`MPF_PA_LINE_W-1:0] pa, int unsigned owner = 0,
+                         int unsigned word = 0, bit [`MPF_PF_ID_W-1:0] pf_id = '0);
     s_xreq_valid = 1'b1;
     s_xreq_type = 2'(kind);
     s_xreq_pa_line = pa;
@@ -323,6 +343,26 @@ module tb_req;
     s_xreq_tgen = xlat_tgen;
     s_xreq_owner = 5'(owner);
     s_xreq_owner_gen = 3'(owner + 1);
+  endtask
+
+  // a reset of the block alone, with the L2 model still answering
+  task automatic block_reset();
+    rst_n = 1'b0;
+    s_xreq_valid = 1'b0;
+    s_lread_valid = 1'b0;
+    issued_window.delete();
+    repeat (3) begin
+      @(posedge clk);
+      cycle++;
+    end
+    #1;
+    rst_n = 1'b1;
+    ref_reset(1'b0);
+  endtask
+
+  task automatic send(int unsigned kind, bit [`MPF_PA_LINE_W-1:0] pa, int unsigned owner = 0,
+                      int unsigned word = 0, bit [`MPF_PF_ID_W-1:0] pf_id = '0);
+    present(kind, pa, owner, word, pf_id);
     do tick(); while (!xreq_taken);
   endtask
 
