@@ -14,6 +14,34 @@ and the waiter table takes their outcome one cycle later, so a word or notice
 leaves on ``m_word`` or ``m_rnote`` no earlier than two cycles after its
 lookup or answer.
 
+Context and reset inputs
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Width
+     - Description
+   * - ``rst_n``
+     - 1
+     - Reset of the block. Clears everything except the issued flags of the
+       read table.
+   * - ``rst_por_n``
+     - 1
+     - Power-on reset, the top-level port. Clears the issued flags.
+   * - ``s_ctx_switch``
+     - 1
+     - The top-level port ``s_ctx_switch``, unregistered.
+   * - ``ctx_gen``
+     - 4
+     - Context generation from ``mpf_dep``. It advances at the end of the
+       switch cycle.
+   * - ``xlat_flush``, ``xlat_tgen``
+     - 1, 4
+     - Flush line and TLB generation from ``mpf_xlat``.
+
 Structures
 ----------
 
@@ -26,16 +54,17 @@ Structures
      - Contents
    * - Recent-line filter
      - 64
-     - Full physical line of each of the last 64 requests that entered the
-       output queue, of every type, replaced oldest first. It is kept across a
-       context switch and a TLB flush.
+     - Full physical line and kind (prefetch or value read) of each of the
+       last 64 requests that entered the output queue, replaced oldest first.
+       It is kept across a context switch and a TLB flush.
    * - Output queue
      - 2
      - Type, physical line, tag and ``pf_id``. Entry 0 drives ``m_l2_req``.
    * - Read table (ORT)
      - 16
      - Valid, issued and stale flags, physical line and virtual line of each
-       value read. The entry index is the L2 tag.
+       value read. The entry index is the L2 tag. The issued flag is kept
+       across a reset by ``rst_n`` alone (`Reset`_).
    * - Value buffer
      - 4
      - Physical line, virtual line and the 512-bit data of the last lines
@@ -57,10 +86,9 @@ Request entry
 -------------
 
 ``s_xreq_ready`` is high outside reset unless both output-queue entries are
-full or a context switch or a flush line (``xlat_flush``) is high in this
-cycle. An
-accepted request is handled in one cycle. The checks run in the order of the
-table, and the first that applies decides.
+full or the flush line (``xlat_flush``) is high in this cycle. An accepted
+request is handled in one cycle. The checks run in the order of the table,
+and the first that applies decides.
 
 .. list-table::
    :header-rows: 1
@@ -72,6 +100,9 @@ table, and the first that applies decides.
    * - ``s_xreq_gen`` differs from ``ctx_gen``
      - dropped, no notice
      - ``DROP_STALE``
+   * - ``s_ctx_switch`` is high (the request is of the old generation)
+     - dropped, no notice
+     - ``DROP_STALE``
    * - ``s_xreq_tgen`` differs from ``xlat_tgen``
      - dropped, a value read gets notice ``OTHER``
      - ``DROP_TLB_STALE``
@@ -81,35 +112,47 @@ table, and the first that applies decides.
    * - Value read, line in a live read-table entry
      - waits on that entry
      -
-   * - Line in the filter
-     - dropped, a value read gets notice ``DUP``
+   * - Prefetch, line in the filter as either kind
+     - dropped
      - ``DROP_FILTER``
-   * - Value read, read table full
+   * - Value read, line in the filter as a value read
+     - dropped, notice ``DUP``
+     - ``DROP_FILTER``
+   * - Value read, every read-table entry valid or reserved
      - dropped, notice ``OTHER``
      - ``DROP_ORT_FULL``
    * - Otherwise
-     - enters the output queue and the filter. A value read takes the lowest
-       free read-table entry and becomes its owner.
+     - enters the output queue and the filter with its kind. A value read
+       takes the lowest read-table entry that is neither valid nor reserved
+       and becomes its owner.
      -
+
+A value read is therefore issued after a prefetch of its line, and the L2
+serves it from its own copy. Within the filter window a line is prefetched at
+most once and value-read at most once, and a prefetch never follows a value
+read of its line.
 
 Prefetches carry tag 0 and value reads carry their read-table index. The
 payload of every accepted request is written into the output-queue entry and
 read-table entry it would take, and only the valid bits wait for the filter
 and the read-table outcome.
 
-Local reads on ``s_lread`` are never refused outside a switch or flush cycle.
-One of an older context generation is dropped (``DROP_STALE``). Otherwise it
-is served from the value buffer when its virtual line is there, waits on a
-live read-table entry of its virtual line, or gets notice ``OTHER``.
+Local reads on ``s_lread`` are never refused outside reset and a flush cycle.
+One of an older context generation, or one taken while ``s_ctx_switch`` is
+high, is dropped (``DROP_STALE``). Otherwise it is served from the value
+buffer when its virtual line is there, waits on a live read-table entry of
+its virtual line, or gets notice ``OTHER``.
 
 Read table and answers
 ----------------------
 
-A read-table entry is marked issued when the L2 accepts its request. An answer
-on ``m_l2_rsp`` matches the entry named by its tag when that entry is valid
-and issued and its physical line equals the echoed line. Every other answer is
-discarded and counted as ``DROP_RSP_UNMATCHED``. An answer that matches a
-stale entry frees the entry and is counted the same way.
+A read-table entry is marked issued when the L2 accepts its request, and the
+mark is cleared by the answer. An answer on ``m_l2_rsp`` matches the entry
+named by its tag when that entry is issued and its physical line equals the
+echoed line. The answer is live when the entry is also valid and not stale.
+Every answer that is not live is discarded and counted as
+``DROP_RSP_UNMATCHED``, and one that matches a stale or reserved entry frees
+the entry.
 
 A good answer frees the entry, is written into the value buffer and, in the
 next cycle, moves every waiter of the entry to word delivery. An error answer
@@ -172,8 +215,41 @@ The head of the queue drives ``m_l2_req`` and holds it until
 cycle, with the type and ``pf_id``, and increments ``ISSUE_PF_L2``,
 ``ISSUE_PF_L1`` or ``ISSUE_VREAD``.
 
+Reset
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - State
+     - ``rst_n`` alone
+     - ``rst_por_n``
+   * - Issued flags of the read table, and the lines of issued entries
+     - kept
+     - cleared
+   * - Every other flag, queue, pointer, waiter and counter increment
+     - cleared
+     - cleared
+
+While ``rst_n`` is low the valid outputs, ``s_xreq_ready``, ``s_lread_ready``
+and ``m_l2_rsp_ready`` are low, so no request or answer transfers and the
+issued flags do not change. After a reset by ``rst_n`` alone an entry that is
+issued and not valid is reserved. It is never allocated, so its tag is not
+used again while the L2 holds the read, and its answer, matched on tag and
+line, is counted as ``DROP_RSP_UNMATCHED`` and frees it. Until then fewer
+than 16 value reads can be outstanding. ``rst_por_n`` must be low with
+``rst_n`` at power-on, because the issued flags start unknown.
+
 Context switch, TLB flush and translation off
 ---------------------------------------------
+
+``mpf_req`` acts on the port ``s_ctx_switch`` in the cycle in which it is
+high (the switch cycle). ``ctx_gen`` advances at the end of that cycle, so
+every request or local read taken in it, and every one of an older
+generation later, is dropped. Because the port has 500 ps of input delay
+(``syn/constraints.sdc``), it gates only flop enables, clears and counts,
+never a lookup.
 
 ``mpf_xlat`` raises ``xlat_flush`` for one cycle after a TLB flush, with
 ``xlat_tgen`` advanced, and for one cycle after ``s_ctx_xlat_en`` falls, with
@@ -185,15 +261,21 @@ the two apart. When both come in the same cycle it is handled as a TLB flush.
    :widths: 22 26 26 26
 
    * - State
-     - Context switch (``ctx_switch``)
+     - Context switch (``s_ctx_switch``)
      - TLB flush
      - Translation off
+   * - Request or local read in the event cycle
+     - dropped (``DROP_STALE``), nothing enters the output queue or the
+       filter
+     - handled as usual
+     - handled as usual
    * - Output queue
-     - withdrawn, each request counted as ``DROP_WITHDRAW``
+     - withdrawn at the end of the event cycle, each request counted as
+       ``DROP_WITHDRAW``, so ``m_l2_req_valid`` is low in the next cycle
      - withdrawn, each request counted as ``DROP_TLB_STALE``
      - withdrawn, each request counted as ``DROP_WITHDRAW``
    * - Head of the queue in the event cycle
-     - can still transfer
+     - can still transfer, and is then not withdrawn
      - held back (``m_l2_req_valid`` low)
      - held back (``m_l2_req_valid`` low)
    * - Read not yet issued
@@ -201,7 +283,8 @@ the two apart. When both come in the same cycle it is handled as a TLB flush.
      - entry freed at once, its waiters get notice ``OTHER``
      - entry freed at once, its waiters get notice ``OTHER``
    * - Read accepted by the L2, including in this cycle
-     - marked stale, freed by its answer
+     - marked stale at the end of the event cycle, so every answer from the
+       next cycle on is counted as ``DROP_RSP_UNMATCHED`` and frees its entry
      - kept live
      - kept live
    * - Value buffer
@@ -214,7 +297,8 @@ the two apart. When both come in the same cycle it is handled as a TLB flush.
      - kept
 
 An answer in the event cycle is matched against the read table as it was
-before the event.
+before the event. A good answer to a live read in the switch cycle frees its
+entry and is not counted, and its word is discarded with the waiters.
 
 Counters
 --------
@@ -226,20 +310,23 @@ Counters
    * - Counter
      - Increment
    * - ``DROP_STALE``
-     - Request or local read of an older context generation.
+     - Request or local read of an older context generation, or taken in the
+       switch cycle.
    * - ``DROP_TLB_STALE``
      - Request of an older TLB generation at entry, or withdrawn by a flush.
    * - ``DROP_FILTER``
-     - Prefetch or value read whose line is in the filter.
+     - Prefetch whose line is in the filter, or value read whose line is in
+       the filter as a value read.
    * - ``DROP_ORT_FULL``
-     - Value read with no free read-table entry.
+     - Value read with no read-table entry that is free and not reserved.
    * - ``DROP_WITHDRAW``
      - Request withdrawn by a context switch or by translation turned off.
    * - ``DROP_VBUF_FULL``
      - Notice ``OTHER`` to a waiter whose line was not kept because every
        value-buffer slot was pinned, counted when the notice leaves.
    * - ``DROP_RSP_UNMATCHED``
-     - Answer matching no live read, including answers to stale reads.
+     - Answer matching no live read, including answers to stale reads and to
+       reads issued before a reset by ``rst_n`` alone.
    * - ``DROP_L2_ERR``
      - Error answer to a live read.
    * - ``ISSUE_PF_L2``, ``ISSUE_PF_L1``, ``ISSUE_VREAD``
@@ -250,17 +337,29 @@ Counts leave on ``m_cnt_inc`` one cycle after the event.
 Assertions
 ----------
 
-``rtl/sva/mpf_req_checker.sv`` is bound to every instance and checks that
-``m_l2_req`` holds its payload until accepted except after a switch or flush,
-that ``m_l2_req_valid`` is low while ``xlat_flush`` is high, that the output
-queue neither overflows nor leaves a hole, that a request entering the queue
-shows ``m_l2_req_valid`` in the next cycle unless a flush line withdraws it,
-that no line enters
-the queue twice within a 64-request window (kept by the checker itself), that
-nothing of an older context or TLB generation enters the queue, that no two
-live read-table entries share a line, and that no waiter keeps a word or a
-notice for ``MPF_CHASE_ENTRIES`` cycles without being picked
-(``a_word_within_entries``, ``a_note_within_entries``).
+``rtl/sva/mpf_req_checker.sv`` is bound to every instance and checks that:
+
+* ``m_l2_req`` holds its payload until accepted except after a switch or
+  flush, and ``m_l2_req_valid`` is low while ``xlat_flush`` is high,
+* ``m_l2_req_valid`` and ``m_l2_rsp_ready`` are low in reset,
+* the output queue neither overflows nor leaves a hole, and a request
+  entering it shows ``m_l2_req_valid`` in the next cycle unless a flush line
+  withdraws it,
+* the output queue is empty in the cycle after a switch cycle
+  (``a_switch_empties_queue``),
+* within a 64-request window kept by the checker itself, no prefetch enters
+  the queue on a line of the window and no value read on a line with a value
+  read in the window, and the filter's hits of each kind agree with that
+  window (``a_no_repeat_in_window``, ``a_filter_kinds``),
+* nothing of an older context or TLB generation enters the queue,
+* no two live read-table entries share a line,
+* no entry is allocated while valid or reserved, the issued flags equal the
+  reads the checker sees held by the L2, and no value read is presented with
+  a tag the L2 still holds, across a reset by ``rst_n`` alone too
+  (``a_alloc_not_reserved``, ``a_reserved_matches_held``,
+  ``a_tag_not_held``),
+* no waiter keeps a word or a notice for ``MPF_CHASE_ENTRIES`` cycles without
+  being picked (``a_word_within_entries``, ``a_note_within_entries``).
 
 Unit test
 ---------
@@ -273,11 +372,14 @@ written from this document and from the request-path sections of
 ``interface.rst``. In every cycle it compares every output of the unit with
 the reference: both ready signals, the ``m_l2_req`` valid and payload, words,
 notices, issue events and all counter increments. It also checks on its own
-that no line leaves on ``m_l2_req`` twice within 64 transfers between two
-withdrawals. The L2 model accepts requests with a set probability and answers
+that within 64 transfers between two withdrawals no line leaves on
+``m_l2_req`` as a prefetch after a request of the line, or as a value read
+after a value read of the line, and that every valid and ready output is low
+in reset. The L2 model accepts requests with a set probability and answers
 value reads after a random latency, with optional error answers and answers
-that match nothing. A case passes when it ends without a mismatch and its
-counter totals are in the stated range.
+that match nothing, and holds an answer presented in reset until it
+transfers. A case passes when it ends without a mismatch and its counter
+totals are in the stated range.
 
 .. list-table::
    :header-rows: 1
@@ -314,11 +416,32 @@ counter totals are in the stated range.
    * - ``errors_unmatched``
      - Error answer, answers with a wrong line or tag, a repeated answer and
        an answer to a read made stale by a context switch
+   * - ``switch_cycle``
+     - A switch while the head transfers, with a prefetch and then a value
+       read taken in the switch cycle (``DROP_STALE``, not issued, not in the
+       filter), and a switch with a value read behind the head, which is
+       withdrawn (``DROP_WITHDRAW``) while its line stays in the filter
+   * - ``switch_answers``
+     - 15 value reads held by the L2, the last accepted in the switch cycle,
+       answered one a cycle from the next cycle on. ``DROP_RSP_UNMATCHED``
+       must rise by 15, and 16 new reads must then issue.
+   * - ``read_after_prefetch``
+     - A value read after a prefetch of its line issues, a prefetch after a
+       value read or prefetch of its line is dropped, and after a flush has
+       emptied the value buffer a second value read of the line is dropped
+       with notice ``DUP``
+   * - ``reset_reserved``
+     - Four reads issued, one answered, then a reset by ``rst_n`` alone with
+       the answer of another presented during the reset and taken after it.
+       New reads skip the reserved tags, a read of a reserved line gets its
+       own tag and its word, the pre-reset answers are counted, and the
+       table is full one read earlier while a tag is reserved.
    * - ``random`` (three runs)
      - 4,000 cycles of value reads, local reads and prefetches over 121 lines,
-       with stale generations, switches, flushes and translation off, at L2
-       readiness 100, 50 and 20 percent and answer latencies of 2 to 8, 5 to
-       40 and 1 to 3 cycles
+       with stale generations, switches, flushes, translation off and resets
+       by ``rst_n`` alone with the L2 still answering, at L2 readiness 100, 50
+       and 20 percent and answer latencies of 2 to 8, 5 to 40 and 1 to 3
+       cycles
 
 Synthesis
 ---------
