@@ -5,8 +5,9 @@ module req_read_formal #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire rst_por_n,
 
-    input wire                   ctx_switch,
+    input wire                   s_ctx_switch,
     input wire [ `MPF_GEN_W-1:0] ctx_gen,
     input wire                   xlat_flush,
     input wire [`MPF_TGEN_W-1:0] xlat_tgen,
@@ -77,7 +78,8 @@ module req_read_formal #(
   mpf_req dut (
       .clk              (clk),
       .rst_n            (rst_n),
-      .ctx_switch       (ctx_switch),
+      .rst_por_n        (rst_por_n),
+      .s_ctx_switch     (s_ctx_switch),
       .ctx_gen          (ctx_gen),
       .xlat_flush       (xlat_flush),
       .xlat_tgen        (xlat_tgen),
@@ -128,7 +130,8 @@ module req_read_formal #(
   req_read_shadow shadow (
       .clk               (clk),
       .rst_n             (rst_n),
-      .ctx_switch        (ctx_switch),
+      .rst_por_n         (rst_por_n),
+      .s_ctx_switch      (s_ctx_switch),
       .ctx_gen           (ctx_gen),
       .s_xreq_valid      (s_xreq_valid),
       .s_xreq_ready      (s_xreq_ready),
@@ -178,7 +181,8 @@ module req_read_formal #(
   // A chase entry sends its next read only after the answer to its last one,
   // because an entry freed with its read out is drained before reuse.
   always @* begin
-    if (!started) assume (!rst_n);
+    if (!started) assume (!rst_n && !rst_por_n);
+    if (started) assume (rst_por_n);
     if (rst_n) assume (!xreq_busy);
     if (rst_n) assume (!lread_busy);
     if (rst_n && s_xreq_valid && s_lread_valid) assume (s_xreq_owner != s_lread_owner);

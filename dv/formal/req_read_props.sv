@@ -3,8 +3,9 @@
 module req_read_props (
     input wire clk,
     input wire rst_n,
+    input wire rst_por_n,
 
-    input wire                  ctx_switch,
+    input wire                  s_ctx_switch,
     input wire [`MPF_GEN_W-1:0] ctx_gen,
 
     input wire                        s_xreq_valid,
@@ -58,7 +59,8 @@ module req_read_props (
   req_read_shadow shadow (
       .clk               (clk),
       .rst_n             (rst_n),
-      .ctx_switch        (ctx_switch),
+      .rst_por_n         (rst_por_n),
+      .s_ctx_switch      (s_ctx_switch),
       .ctx_gen           (ctx_gen),
       .s_xreq_valid      (s_xreq_valid),
       .s_xreq_ready      (s_xreq_ready),
@@ -139,7 +141,8 @@ endmodule
 bind mpf_req req_read_props u_req_read_props (
     .clk              (clk),
     .rst_n            (rst_n),
-    .ctx_switch       (ctx_switch),
+    .rst_por_n        (rst_por_n),
+    .s_ctx_switch     (s_ctx_switch),
     .ctx_gen          (ctx_gen),
     .s_xreq_valid     (s_xreq_valid),
     .s_xreq_ready     (s_xreq_ready),

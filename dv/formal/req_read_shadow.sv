@@ -8,8 +8,9 @@ module req_read_shadow #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire rst_por_n,
 
-    input wire                  ctx_switch,
+    input wire                  s_ctx_switch,
     input wire [`MPF_GEN_W-1:0] ctx_gen,
 
     input wire                        s_xreq_valid,
@@ -85,7 +86,7 @@ module req_read_shadow #(
   assign word_note_apart = ~(m_word_valid & m_rnote_valid & (m_word_owner == m_rnote_owner));
 
   wire read_issue = m_l2_req_valid & m_l2_req_ready & (m_l2_req_type == `MPF_REQ_VREAD);
-  wire rsp_match = m_l2_rsp_valid & out_reg[m_l2_rsp_tag] &
+  wire rsp_match = m_l2_rsp_valid & rst_n & out_reg[m_l2_rsp_tag] &
       (out_line_reg[m_l2_rsp_tag] == m_l2_rsp_line);
   wire rsp_live = rsp_match & ~out_stale_reg[m_l2_rsp_tag];
 
@@ -112,7 +113,7 @@ module req_read_shadow #(
   always @(posedge clk) begin : p_expect
     integer w;
 
-    if (!rst_n || ctx_switch) begin
+    if (!rst_n || s_ctx_switch) begin
       expect_reg <= {OWNERS{1'b0}};
     end else begin
       for (w = 0; w < OWNERS; w = w + 1) begin
@@ -130,17 +131,20 @@ module req_read_shadow #(
     end
   end
 
-  // reads at the l2
+  // Reads at the l2. A reset by rst_n alone leaves them there, with every answer
+  // due to be discarded, and only a power-on reset forgets them.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_por_n) begin
       out_reg <= {TAGS{1'b0}};
       out_stale_reg <= {TAGS{1'b0}};
+    end else if (!rst_n) begin
+      out_stale_reg <= out_reg;
     end else begin
       if (rsp_match) out_reg[m_l2_rsp_tag] <= 1'b0;
-      if (ctx_switch) out_stale_reg <= out_reg;
+      if (s_ctx_switch) out_stale_reg <= out_reg;
       if (read_issue) begin
         out_reg[m_l2_req_tag] <= 1'b1;
-        out_stale_reg[m_l2_req_tag] <= ctx_switch;
+        out_stale_reg[m_l2_req_tag] <= s_ctx_switch;
         out_line_reg[m_l2_req_tag] <= m_l2_req_line;
       end
     end
