@@ -451,35 +451,44 @@ The first run is on the RTL of commit ``85a02fc`` and was made with
 ``SYNTH_HIERARCHICAL=1`` on the command line, which keeps ``mpf_req_filter``
 as its own module. The second is on the RTL of ``b0b0467``, with the
 round-robin delivery, and the flow now keeps the hierarchy by default
-(``syn/config.mk``). The default flattened run does not finish (see `Mapping
-time`_). The netlists were timed with the checks of ``syn/sta.tcl``, which
-skip hierarchical instances.
+(``syn/config.mk``). The third is on the RTL of ``5692ba4``, with the
+switch taken from the port, the filter kinds and the issued flags kept across
+a reset of the block alone. The default flattened run does not finish (see
+`Mapping time`_). The netlists were timed with the checks of
+``syn/sta.tcl``, which skip hierarchical instances.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 25 25 25 25
 
    * - Figure
      - ``85a02fc``
      - ``b0b0467``
+     - ``5692ba4``
    * - Standard cells
      - 46,922
      - 46,626
+     - 46,910
    * - Area
      - 6,862.7 um2
      - 6,865.1 um2
+     - 6,904.8 um2
    * - Worst setup slack
      - +825 ps (``m_l2_rsp_tag`` to a value-buffer line flop)
      - +763 ps (``m_l2_rsp_tag`` to a value-buffer line flop)
+     - +778 ps (``m_l2_rsp_tag`` to a value-buffer line flop)
    * - Total negative slack
+     - 0 ps
      - 0 ps
      - 0 ps
    * - Register to register
      - +1,424 ps (read-table line to a filter entry enable)
      - +1,361 ps (``word_ptr_reg`` to ``m_word_data``)
+     - +1,325 ps (``word_ptr_reg`` to ``m_word_data``)
    * - Yosys CPU time
      - 123 s
      - 217 s
+     - 95 s
 
 Mapping time
 ~~~~~~~~~~~~
