@@ -114,16 +114,20 @@ module props_tb;
   reg  [`MPF_PA_LINE_W-1:0] line_pool           [0:LINES-1];
   reg  [`MPF_PA_LINE_W-1:0] lookup_line = '0;
   wire                      lookup_hit;
+  wire                      lookup_read_hit;
   reg                       insert_valid = 1'b0;
   reg  [`MPF_PA_LINE_W-1:0] insert_line = '0;
+  reg                       insert_read = 1'b0;
 
   mpf_req_filter u_filter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .lookup_line (lookup_line),
-      .lookup_hit  (lookup_hit),
-      .insert_valid(insert_valid),
-      .insert_line (insert_line)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lookup_line    (lookup_line),
+      .lookup_hit     (lookup_hit),
+      .lookup_read_hit(lookup_read_hit),
+      .insert_valid   (insert_valid),
+      .insert_line    (insert_line),
+      .insert_read    (insert_read)
   );
 
 
@@ -180,7 +184,8 @@ module props_tb;
   mpf_req u_req (
       .clk              (clk),
       .rst_n            (rst_n),
-      .ctx_switch       (rq_switch),
+      .rst_por_n        (rst_n),
+      .s_ctx_switch     (rq_switch),
       .ctx_gen          (rq_gen),
       .xlat_flush       (rq_flush),
       .xlat_tgen        (rq_tgen),
@@ -357,6 +362,7 @@ module props_tb;
   int dq_bypass_pops = 0;
   int nq_drops = 0;
   int filter_hits = 0;
+  int filter_read_hits = 0;
   int filter_misses = 0;
   int push_rate = 50;
   int pop_rate = 50;
@@ -379,6 +385,7 @@ module props_tb;
       if (|nq_drop) nq_drops++;
       if (lookup_hit) filter_hits++;
       else filter_misses++;
+      if (lookup_read_hit) filter_read_hits++;
     end
   end
 
@@ -637,6 +644,7 @@ module props_tb;
 
     insert_valid <= chance(60);
     insert_line <= line_pool[$urandom%LINES];
+    insert_read <= chance(50);
     lookup_line <= line_pool[$urandom%LINES];
     drive_req();
     drive_chase();
@@ -657,14 +665,15 @@ module props_tb;
              lq_double_pushes, lq_verdicts);
     $display("activity: direct drops %0d, bypass pops %0d, notice drops %0d", dq_drops,
              dq_bypass_pops, nq_drops);
-    $display("activity: filter hits %0d, misses %0d", filter_hits, filter_misses);
+    $display("activity: filter hits %0d, read hits %0d, misses %0d", filter_hits, filter_read_hits,
+             filter_misses);
     $display("activity: words %0d, notices %0d, l2 errors %0d, unmatched %0d, drained %0d",
              rq_words, rq_notes, rq_errors, rq_unmatched, rq_drains);
     $display("activity: chase reads %0d, answers %0d, cycles with two hop entries %0d, full %0d",
              ch_reads, ch_answers, ch_hop_entries, ch_full);
     $display("activity: chase lifetime ends %0d", ch_life_ends);
     if (lq_full_drops == 0 || lq_double_pushes == 0 || lq_verdicts == 0 || dq_drops == 0 ||
-        dq_bypass_pops == 0 || nq_drops == 0 || filter_hits == 0 || filter_misses == 0 ||
+        dq_bypass_pops == 0 || nq_drops == 0 || filter_hits == 0 || filter_read_hits == 0 || filter_misses == 0 ||
         rq_words == 0 || rq_notes == 0 || rq_errors == 0 || rq_unmatched == 0 ||
         rq_drains == 0 || ch_reads == 0 || ch_answers == 0 || ch_hop_entries == 0 ||
         ch_full == 0) begin

@@ -738,14 +738,15 @@ task automatic case_runahead_dup();
   mem[bad] = 64'h0000_2500_0000;
   self_slots.self_link = 4'b0001;
 
-  // a word, then reads of lines the filter holds but the value buffer does not
+  // a word whose consumer prefetch takes the next line, a read of that line, and reads
+  // of a line that an earlier read holds in the filter but not in the value buffer
   steps.push_back('{`MPF_ALLOC_RUNAHEAD, 9'h0d0, a});
   steps.push_back('{`MPF_ALLOC_RUNAHEAD, 9'h0d1, p});
   steps.push_back('{`MPF_ALLOC_RUNAHEAD, 9'h0d2, a + 8});
   steps.push_back('{`MPF_ALLOC_RUNAHEAD, 9'h0d3, 64'h0000_0000_0000_0100});
   steps.push_back('{`MPF_ALLOC_RUNAHEAD, 9'h0d4, bad});
-  steps.push_back('{`MPF_ALLOC_HOP, 9'h0d5, p + 8});
-  steps.push_back('{`MPF_ALLOC_RUNAHEAD, 9'h0d6, q});
+  steps.push_back('{`MPF_ALLOC_HOP, 9'h0d5, bad + 16});
+  steps.push_back('{`MPF_ALLOC_RUNAHEAD, 9'h0d6, bad + 8});
 
   // reference events and notices
   e.note = -1;
@@ -789,15 +790,15 @@ task automatic case_runahead_dup();
     if (events_same && (event_kind_log[k] != want_kind[k] || event_index_log[k] != want_index[k]))
       events_same = 0;
   end
-  check(want_notes[`MPF_NOTE_DUP] == 3 && want_kind.size() == 4,
-        "dup: reference has three duplicates and four events");
+  check(want_notes[`MPF_NOTE_DUP] == 2 && want_kind.size() == 4,
+        "dup: reference has two duplicates and four events");
   check(events_same, $sformatf(
         "dup: events in order, index and kind (%0d of %0d)", event_kind_log.size(), want_kind.size()
         ));
-  check(count_events(`MPF_CEVT_DUP, 9'h0d1) == 1 && count_events(`MPF_CEVT_DUP, 9'h0d6) == 1,
-        "dup: CEVT_DUP for each run-ahead read dropped as a duplicate");
+  check(count_events(`MPF_CEVT_DUP, 9'h0d6) == 1 && count_events(`MPF_CEVT_WORD, 9'h0d1) == 1,
+        "dup: CEVT_DUP for the run-ahead read dropped as a duplicate, a word after a prefetch");
   stray = 0;
-  for (int k = 3; k <= 5; k++) stray += count_events(`MPF_CEVT_DUP, 9'h0d0 + 9'(k));
+  for (int k = 1; k <= 5; k++) stray += count_events(`MPF_CEVT_DUP, 9'h0d0 + 9'(k));
   check(stray == 0, "dup: no CEVT_DUP for NULL, L2_ERR or a hop entry");
   notes_same = note_log.size() == want_notes.sum();
   foreach (want_notes[k]) if (count_notes(3'(k)) != want_notes[k]) notes_same = 0;

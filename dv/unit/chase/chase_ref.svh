@@ -150,9 +150,11 @@ function automatic expect_t ref_hop_chain(input logic [63:0] va0, input logic [2
   return e;
 endfunction
 
-// recent-line filter and value buffer of the request unit, for reads made one at a time
+// recent-line filter and value buffer of the request unit, for reads made one at a time; a
+// read is a duplicate only of an earlier read, a prefetch of any request
 typedef struct {
   logic [49:0] filter[$];
+  logic [49:0] read_filter[$];
   logic [49:0] vbuf[$];
 } req_state_t;
 
@@ -168,8 +170,9 @@ function automatic int ref_read(input logic [63:0] va, input logic ok,
   if (!canonical(va, ok)) return `MPF_NOTE_NONCANON;
   if (va[47:12] == '0) return `MPF_NOTE_NULL;
   if (has_line(st.vbuf, line)) return -1;
-  if (has_line(st.filter, line)) return `MPF_NOTE_DUP;
+  if (has_line(st.read_filter, line)) return `MPF_NOTE_DUP;
   st.filter.push_back(line);
+  st.read_filter.push_back(line);
   if (line == error_line) return `MPF_NOTE_L2_ERR;
   st.vbuf.push_back(line);
   if (st.vbuf.size() > 4) void'(st.vbuf.pop_front());

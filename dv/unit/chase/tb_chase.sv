@@ -173,7 +173,8 @@ module tb_chase;
   mpf_req u_req (
       .clk              (clk),
       .rst_n            (rst_n),
-      .ctx_switch       (ctx_switch),
+      .rst_por_n        (rst_n),
+      .s_ctx_switch     (ctx_switch),
       .ctx_gen          (ctx_gen),
       .xlat_flush       (xlat_flush),
       .xlat_tgen        (xlat_tgen),
