@@ -2,13 +2,16 @@ Code coverage
 =============
 
 Code coverage is measured on the top-level testbench of ``verification.rst``.
-The testbench is built a second time into ``build/cov/`` from the same
-sources and flags as ``build/tb/``, with the bound checkers of ``rtl/sva/``,
-plus Verilator's ``--coverage-line`` and ``--coverage-user``. Every test of
-``TOP_TESTS`` runs with its usual seed and trace and writes its own data
-file. The files are merged with ``verilator_coverage`` and
-``dv/scripts/coverage_report.py`` reports the RTL files of ``rtl/mpf_sim.f``.
-Checker and testbench files are not counted.
+The testbench in ``build/tb/`` is built once with the bound checkers of
+``rtl/sva/`` and Verilator's ``--coverage-line`` and ``--coverage-user``, and
+the same binary runs ``make test`` and ``make coverage``. Every run of a test
+writes its own data file (``build/tb/<test>.dat``) and its run time in seconds
+(``build/tb/<test>.secs``). ``make coverage`` takes the data file of a test of
+``TOP_TESTS`` as it is when it is newer than the binary and the test's trace
+and the run took at most ``COV_TIMEOUT``, and runs the test again otherwise,
+so after ``make test`` no test runs twice. The files are merged with
+``verilator_coverage`` and ``dv/scripts/coverage_report.py`` reports the RTL
+files of ``rtl/mpf_sim.f``. Checker and testbench files are not counted.
 
 What is counted
 ---------------
@@ -57,9 +60,8 @@ reset removes is only visible in the half cycle before it.
 
 Under ``--coverage-user`` each point is one entry of the data file, named by
 its label. The report prints the hits of every point summed over all tests
-and fails the check for every point with no hit. The ``build/tb/`` build
-compiles the same file without ``--coverage-user``, where the points have no
-effect on a test.
+and fails the check for every point with no hit. The points have no effect on
+a test.
 
 .. list-table::
    :header-rows: 1
@@ -283,10 +285,11 @@ Running
    * - Command
      - Effect
    * - ``make coverage``
-     - Builds the traces and ``build/cov/``, runs every test in parallel,
-       prints ``PASS`` or ``FAIL`` per test, the table per file and per unit,
+     - Builds the traces and ``build/tb/``, runs in parallel every test whose
+       data file cannot be reused, prints ``PASS`` or ``FAIL`` per test with
+       ``reused`` or ``run``, the table per file and per unit,
        and ``coverage: NN.N% of RTL lines and branches (target 90%)``. Exits
        non-zero on any failure of the check.
    * - ``make cov-report``
-     - Merges the data files already in ``build/cov/`` and prints the report
+     - Merges the data files already in ``build/tb/`` and prints the report
        again, for example after an edit of the exclusion list.

@@ -37,20 +37,27 @@ TB_VFLAGS := --binary --timing --assert -j $(NPROC) --x-initial unique --x-assig
 	--timescale 1ns/1ps --output-split 8000 --output-split-cfuncs 1000 -Wno-fatal -Wno-lint -Wno-style --top-module tb_top -Mdir $(TB_DIR) -o Vtb_top \
 	-Irtl -Idv/tb -CFLAGS "-I$(abspath dv/model)"
 
+# one build serves the tests and the coverage report, so every test writes its data file
+TB_COV_FLAGS := --coverage-line --coverage-user
+
 .PHONY: test-top tb-build timing-summary $(TOP_TESTS:%=test-top-%) $(TOP_TIMING:timing_%=test-timing-%)
 
 tb-build: $(TB_BIN)
 
 $(TB_BIN): $(TB_SV) $(TB_SVH) $(TB_C) $(TB_RTL) $(TB_SVA) rtl/mpf_sim.f dv/tb.mk
 	@mkdir -p $(TB_DIR)
-	verilator $(TB_VFLAGS) -f rtl/mpf_sim.f $(TB_SVA) $(TB_SV) $(abspath $(TB_C)) >$(TB_DIR)/build.log 2>&1 \
+	verilator $(TB_VFLAGS) $(TB_COV_FLAGS) -f rtl/mpf_sim.f $(TB_SVA) $(TB_SV) $(abspath $(TB_C)) >$(TB_DIR)/build.log 2>&1 \
 		|| { tail -n 40 $(TB_DIR)/build.log; exit 1; }
 
 # one test: PASS only with its PASS line and a zero exit status
+# the data file and the run time are kept for make coverage, which reuses a run of the same binary
 define tb_run
+rm -f $(TB_DIR)/$(1).dat $(TB_DIR)/$(1).secs; start=$$(date +%s); \
 $(TB_BIN) +TEST=$(1) +SEED=$(TB_SEED) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED) \
+	+verilator+coverage+file+$(TB_DIR)/$(1).dat \
 	$(if $(filter trace_% kernel_% timing_%,$(1)),+TRACE=$(TB_TRACES)/$(patsubst timing_%,%,$(patsubst kernel_%,%,$(patsubst trace_%,%,$(1)))).trace) \
-	>$(TB_DIR)/$(1).log 2>&1 && grep -qx "PASS $(1)" $(TB_DIR)/$(1).log \
+	>$(TB_DIR)/$(1).log 2>&1; status=$$?; echo $$(( $$(date +%s) - start )) >$(TB_DIR)/$(1).secs; \
+	test $$status -eq 0 && grep -qx "PASS $(1)" $(TB_DIR)/$(1).log \
 	&& echo "PASS $(1)" || { echo "FAIL $(1)"; grep -E "^(ERROR|%Error|MEASURE)" $(TB_DIR)/$(1).log | head -n 8; false; }
 endef
 
