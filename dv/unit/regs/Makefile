@@ -1,6 +1,7 @@
 ROOT := $(abspath ../../..)
 BUILD ?= $(ROOT)/build/regs
 SEED ?= 1
+NPROC ?= $(shell nproc)
 
 RTL := $(ROOT)/rtl/mpf_acc.v $(ROOT)/rtl/mpf_regs.v
 SVA := $(ROOT)/rtl/sva/mpf_acc_checker.sv $(ROOT)/rtl/sva/mpf_regs_checker.sv
@@ -13,7 +14,7 @@ run: $(BUILD)/Vtb_regs
 
 $(BUILD)/Vtb_regs: $(RTL) $(SVA) $(TB) $(ROOT)/rtl/mpf_defs.vh $(ROOT)/sw/mpf_regs.h
 	mkdir -p $(BUILD)/obj
-	verilator --cc --exe --build -j 0 --assert --top-module tb_regs \
+	verilator --cc --exe --build -j $(NPROC) --assert --top-module tb_regs \
 	  --x-initial unique --x-assign unique \
 	  -I$(ROOT)/rtl \
 	  -CFLAGS -O1 -CFLAGS -std=c++17 -CFLAGS -I$(ROOT)/sw \
