@@ -21,11 +21,21 @@ Every proof reads the unit's RTL file unchanged through ``read_slang``
 together with a harness in ``dv/formal/``. The harness drives every input of
 the module freely, holds reset in the first cycle and allows a reset in any
 later cycle. A shadow model next to the module takes the same inputs and keeps
-the expected contents, and the harness compares the module's outputs with it
-in immediate assertions, one expression each. Only the shadow and the
-assumptions below are written by hand. Except in the lifetime proof below,
-the module itself is never opened for the proof, so the proofs need no
-invariant on internal registers.
+the expected contents, and the module's outputs are compared with it, one
+expression each. Only the shadow and the assumptions below are written by
+hand.
+
+The proofs of the link queue, the chase entries, the chase lifetime and the
+chase engine read the checker of the concurrent-assertion run (below) with
+its ``bind``, so the shadow, the assumptions and the assertions are written
+once for both tools, and the harness only adds the DUT and reset in the first
+cycle. ``read_slang`` takes a concurrent assertion whose property is a plain
+expression with ``disable iff``, but not ``|->``, so these checkers write an
+implication as ``!a || b``. The xlat queue, filter and read-table harnesses
+still compare the outputs in immediate assertions of their own.
+
+Except in the lifetime proof below, the module itself is never opened for the
+proof, so the proofs need no invariant on internal registers.
 
 A proof is unbounded when the module's parameters allow a small size and
 ``abc pdr`` closes it. Otherwise a bounded model check from reset is run to
@@ -360,15 +370,20 @@ which ``make formal`` counts as a failure.
 Concurrent assertions
 ---------------------
 
-Each proved property is also written as concurrent SVA in a checker bound to
+Each proved property is also run as concurrent SVA in a checker bound to
 the module: ``dv/formal/link_queue_props.sv``,
 ``dv/formal/xlat_queue_props.sv``, ``dv/formal/req_filter_props.sv``,
 ``dv/formal/req_read_props.sv``, ``dv/formal/chase_entry_props.sv``,
-``dv/formal/chase_life_props.sv`` and ``dv/formal/chase_engine_props.sv``. All but the filter checker reuse the
-shadow models of the proofs. The filter checker keeps the
+``dv/formal/chase_life_props.sv`` and ``dv/formal/chase_engine_props.sv``.
+The link queue and chase checkers are the ones their proofs read. The entry
+assertions of ``chase_entry_props.sv`` are left out of the lifetime proof
+(``MPF_ENTRY_CHECKS`` set to 0) and the busy bound of
+``chase_life_props.sv`` is checked by the random run alone
+(``MPF_LIFE_BUSY_CHECK`` set to 0 in the proof). All but the filter checker
+reuse the shadow models of the proofs. The filter checker keeps the
 last 64 inserted lines itself, so it checks every lookup rather than one
-watched line. The assumption of the link queue is an ``assume property``,
-which Verilator checks like an assertion.
+watched line. The assumptions of the link queue and the chase checkers are
+``assume property`` statements, which Verilator checks like assertions.
 
 ``dv/formal/props_tb.sv`` binds the checkers to a link queue of 32 entries,
 a direct queue (4 entries, two lanes, bypass), a notice queue (10 entries,

@@ -2,12 +2,12 @@ FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 300
 FORMAL_SEED ?= 11
 
-# name, sby file, task, depth (0 for an unbounded proof)
-FORMAL_PROOFS := link_queue:link_queue:-:0 xlat_queue_direct:xlat_queue:direct:0 \
-	xlat_queue_notice:xlat_queue:notice:0 req_filter_full_width:req_filter:full_width:6 \
-	req_filter_narrow_line:req_filter:narrow_line:140 req_read_safety:req_read:safety:0 \
-	req_read_progress:req_read:progress:8 chase_entry:chase_entry:entry:8 \
-	chase_life:chase_entry:life:0 chase_engine:chase_engine:-:0
+# name, sby file, task, depth (0 for an unbounded proof), the longest first so that the parallel
+# runs end together
+FORMAL_PROOFS := req_filter_full_width:req_filter:full_width:6 req_read_safety:req_read:safety:0 \
+	link_queue:link_queue:-:0 chase_entry:chase_entry:entry:8 req_read_progress:req_read:progress:8 \
+	req_filter_narrow_line:req_filter:narrow_line:140 xlat_queue_direct:xlat_queue:direct:0 \
+	xlat_queue_notice:xlat_queue:notice:0 chase_life:chase_entry:life:0 chase_engine:chase_engine:-:0
 
 FORMAL_SVA_BIN := $(FORMAL_DIR)/sva/Vprops_tb
 FORMAL_SVA_SRC := rtl/mpf_link_queue.v rtl/mpf_xlat_queue.v rtl/mpf_req_filter.v rtl/mpf_req.v \
@@ -31,7 +31,7 @@ formal-proofs:
 
 $(FORMAL_SVA_BIN): $(FORMAL_SVA_SRC) rtl/mpf_defs.vh dv/formal.mk
 	@mkdir -p $(FORMAL_DIR)/sva
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module props_tb \
+	verilator --binary --timing --assert -j $(NPROC) -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module props_tb \
 		-Mdir $(FORMAL_DIR)/sva -o Vprops_tb $(FORMAL_SVA_SRC) >$(FORMAL_DIR)/sva/build.log 2>&1 \
 		|| { tail -n 40 $(FORMAL_DIR)/sva/build.log; exit 1; }
 

@@ -30,9 +30,6 @@ module chase_engine_formal (
   wire                        m_cand_va_ok;
   wire [    `MPF_PF_ID_W-1:0] m_cand_pf_id;
   wire [      `MPF_GEN_W-1:0] m_cand_gen;
-  wire                        stall_ok;
-  wire                        pass_ok;
-  wire                        done_known;
   reg                         started = 1'b0;
 
   mpf_chase_engine dut (
@@ -64,30 +61,11 @@ module chase_engine_formal (
       .m_cand_gen  (m_cand_gen)
   );
 
-  chase_engine_shadow shadow (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ctx_switch  (ctx_switch),
-      .s_valid     (s_valid),
-      .s_ready     (s_ready),
-      .m_done_valid(m_done_valid),
-      .stall_ok    (stall_ok),
-      .pass_ok     (pass_ok),
-      .done_known  (done_known)
-  );
-
   always @(posedge clk) started <= 1'b1;
 
+  // reset in the first cycle
   always @* begin
     if (!started) assume (!rst_n);
-  end
-
-  always @* begin
-    if (rst_n) begin
-      assert (stall_ok);
-      assert (pass_ok);
-      assert (done_known);
-    end
   end
 
 endmodule

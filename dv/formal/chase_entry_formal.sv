@@ -1,8 +1,6 @@
 `include "mpf_defs.vh"
 
-module chase_entry_formal #(
-    parameter integer ENTRY_CHECKS = 1
-) (
+module chase_entry_formal (
     input wire clk,
     input wire rst_n,
 
@@ -69,18 +67,6 @@ module chase_entry_formal #(
   wire [                        `MPF_GEN_W-1:0] m_lread_gen;
   wire [       `MPF_NUM_CNT*`MPF_CNT_INC_W-1:0] m_cnt_inc;
 
-  wire                                          word_known;
-  wire                                          xnote_known;
-  wire                                          rnote_known;
-  wire                                          answers_apart;
-  wire                                          lanes_apart;
-  wire                                          gen_steady;
-  wire                                          hop_unique;
-  wire                                          hop_born;
-  wire                                          alloc_count_ok;
-  wire                                          vread_owner_free;
-  wire                                          lread_owner_free;
-  wire                                          reads_apart;
   reg                                           started = 1'b0;
 
   mpf_chase dut (
@@ -144,73 +130,11 @@ module chase_entry_formal #(
       .m_cnt_inc         (m_cnt_inc)
   );
 
-  chase_entry_shadow shadow (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .ctx_switch       (ctx_switch),
-      .ctx_gen          (ctx_gen),
-      .s_alloc_valid    (s_alloc_valid),
-      .s_alloc_kind     (s_alloc_kind),
-      .s_alloc_index    (s_alloc_index),
-      .s_alloc_gen      (s_alloc_gen),
-      .m_hop_valid      (m_hop_valid),
-      .m_hop_index      (m_hop_index),
-      .m_vread_valid    (m_vread_valid),
-      .m_vread_owner    (m_vread_owner),
-      .m_vread_owner_gen(m_vread_owner_gen),
-      .m_lread_valid    (m_lread_valid),
-      .m_lread_ready    (m_lread_ready),
-      .m_lread_owner    (m_lread_owner),
-      .m_lread_owner_gen(m_lread_owner_gen),
-      .s_word_valid     (s_word_valid),
-      .s_word_owner     (s_word_owner),
-      .s_word_owner_gen (s_word_owner_gen),
-      .s_xnote_valid    (s_xnote_valid),
-      .s_xnote_owner    (s_xnote_owner),
-      .s_xnote_owner_gen(s_xnote_owner_gen),
-      .s_rnote_valid    (s_rnote_valid),
-      .s_rnote_owner    (s_rnote_owner),
-      .s_rnote_owner_gen(s_rnote_owner_gen),
-      .m_cnt_inc        (m_cnt_inc),
-      .word_known       (word_known),
-      .xnote_known      (xnote_known),
-      .rnote_known      (rnote_known),
-      .answers_apart    (answers_apart),
-      .lanes_apart      (lanes_apart),
-      .gen_steady       (gen_steady),
-      .hop_unique       (hop_unique),
-      .hop_born         (hop_born),
-      .alloc_count_ok   (alloc_count_ok),
-      .vread_owner_free (vread_owner_free),
-      .lread_owner_free (lread_owner_free),
-      .reads_apart      (reads_apart)
-  );
-
   always @(posedge clk) started <= 1'b1;
 
-  // The context generation moves exactly with a switch, the two lanes come from
-  // different link banks, and mpf_xlat and mpf_req answer only reads still out.
+  // reset in the first cycle
   always @* begin
     if (!started) assume (!rst_n);
-    if (rst_n) begin
-      assume (gen_steady);
-      assume (lanes_apart);
-      assume (word_known);
-      assume (xnote_known);
-      assume (rnote_known);
-      assume (answers_apart);
-    end
-  end
-
-  always @* begin
-    if (rst_n && ENTRY_CHECKS != 0) begin
-      assert (hop_unique);
-      assert (hop_born);
-      assert (alloc_count_ok);
-      assert (vread_owner_free);
-      assert (lread_owner_free);
-      assert (reads_apart);
-    end
   end
 
 endmodule

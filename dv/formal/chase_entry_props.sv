@@ -1,6 +1,8 @@
 `include "mpf_defs.vh"
 
-module chase_entry_props (
+module chase_entry_props #(
+    parameter integer ENTRY_CHECKS = 1
+) (
     input wire clk,
     input wire rst_n,
 
@@ -105,25 +107,34 @@ module chase_entry_props (
   m_answers_apart :
   assume property (@(posedge clk) disable iff (!rst_n) answers_apart);
 
-  // one hop entry per producer, one entry per allocation
-  a_hop_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) hop_unique);
-  a_hop_born :
-  assert property (@(posedge clk) disable iff (!rst_n) hop_born);
-  a_alloc_count :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_count_ok);
+  // The lifetime proof keeps the environment above and leaves these to the entry proof.
+  if (ENTRY_CHECKS != 0) begin : g_entry
+    // one hop entry per producer, one entry per allocation
+    a_hop_unique :
+    assert property (@(posedge clk) disable iff (!rst_n) hop_unique);
+    a_hop_born :
+    assert property (@(posedge clk) disable iff (!rst_n) hop_born);
+    a_alloc_count :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_count_ok);
 
-  // one read out per entry
-  a_vread_owner_free :
-  assert property (@(posedge clk) disable iff (!rst_n) vread_owner_free);
-  a_lread_owner_free :
-  assert property (@(posedge clk) disable iff (!rst_n) lread_owner_free);
-  a_reads_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_apart);
+    // one read out per entry
+    a_vread_owner_free :
+    assert property (@(posedge clk) disable iff (!rst_n) vread_owner_free);
+    a_lread_owner_free :
+    assert property (@(posedge clk) disable iff (!rst_n) lread_owner_free);
+    a_reads_apart :
+    assert property (@(posedge clk) disable iff (!rst_n) reads_apart);
+  end
 
 endmodule
 
-bind mpf_chase chase_entry_props u_chase_entry_props (
+`ifndef MPF_ENTRY_CHECKS
+`define MPF_ENTRY_CHECKS 1
+`endif
+
+bind mpf_chase chase_entry_props #(
+    .ENTRY_CHECKS(`MPF_ENTRY_CHECKS)
+) u_chase_entry_props (
     .clk              (clk),
     .rst_n            (rst_n),
     .ctx_switch       (ctx_switch),

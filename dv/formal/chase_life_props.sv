@@ -1,6 +1,7 @@
 `include "mpf_defs.vh"
 
 module chase_life_props #(
+    parameter integer BUSY_CHECK = 1,
     parameter [3:0] FREE = 4'd0,
     parameter [3:0] SENDING = 4'd2,
     parameter [3:0] BUSY = 4'd7
@@ -82,8 +83,6 @@ module chase_life_props #(
   assert property (@(posedge clk) disable iff (!rst_n) ending_ok);
   a_sending :
   assert property (@(posedge clk) disable iff (!rst_n) sending_ok);
-  a_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) busy_ok);
 
   a_send_held :
   assert property (@(posedge clk) disable iff (!rst_n) send_held);
@@ -94,9 +93,20 @@ module chase_life_props #(
   a_busy_staged :
   assert property (@(posedge clk) disable iff (!rst_n) busy_staged);
 
+  // the lifetime proof leaves the busy bound to the random run
+  if (BUSY_CHECK != 0) begin : g_busy
+    a_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) busy_ok);
+  end
+
 endmodule
 
+`ifndef MPF_LIFE_BUSY_CHECK
+`define MPF_LIFE_BUSY_CHECK 1
+`endif
+
 bind mpf_chase chase_life_props #(
+    .BUSY_CHECK(`MPF_LIFE_BUSY_CHECK),
     .FREE   (ST_FREE),
     .SENDING(ST_SENDING),
     .BUSY   (ST_BUSY)

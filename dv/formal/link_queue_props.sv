@@ -60,23 +60,23 @@ module link_queue_props #(
 
   // environment
   m_verdict_live0 :
-  assume property (@(posedge clk) disable iff (!rst_n) verdict_write[0] |-> verdict_live[0]);
+  assume property (@(posedge clk) disable iff (!rst_n) !verdict_write[0] || verdict_live[0]);
   m_verdict_live1 :
-  assume property (@(posedge clk) disable iff (!rst_n) verdict_write[1] |-> verdict_live[1]);
+  assume property (@(posedge clk) disable iff (!rst_n) !verdict_write[1] || verdict_live[1]);
   m_verdict_distinct :
   assume property (@(posedge clk) disable iff (!rst_n)
-      &verdict_write |-> verdict_slot[0+:PTR_W] != verdict_slot[PTR_W+:PTR_W]);
+      !(&verdict_write) || verdict_slot[0+:PTR_W] != verdict_slot[PTR_W+:PTR_W]);
 
   // order, loss and duplication
   a_head_valid :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid == (count != 0));
   a_head_data :
-  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> head_data == expect_data);
+  assert property (@(posedge clk) disable iff (!rst_n) !head_valid || head_data == expect_data);
   a_head_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> head_slot == expect_slot);
+  assert property (@(posedge clk) disable iff (!rst_n) !head_valid || head_slot == expect_slot);
   a_head_verdict :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid |-> head_verdict == expect_verdict);
+      !head_valid || head_verdict == expect_verdict);
   a_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH);
 
@@ -85,13 +85,13 @@ module link_queue_props #(
   assert property (@(posedge clk) disable iff (!rst_n) (push_accept & ~push_valid) == 2'b00);
   a_older_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      push_valid[0] && !push_accept[0] |-> !push_accept[1]);
+      !(push_valid[0] && !push_accept[0] && push_accept[1]));
   a_room0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      push_valid[0] && count < DEPTH |-> push_accept[0]);
+      !(push_valid[0] && count < DEPTH) || push_accept[0]);
   a_room1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      push_valid[1] && count + push_valid[0] < DEPTH |-> push_accept[1]);
+      !(push_valid[1] && count + push_valid[0] < DEPTH) || push_accept[1]);
 
   // one owner per slot
   a_slot_free :
