@@ -11,7 +11,7 @@ UNIT_CHASE_FILES := rtl/mpf_chase.v rtl/mpf_ram_1r1w.v rtl/mpf_chase_pick.v rtl/
 	dv/unit/chase/tb_chase.sv
 UNIT_OB_FILES := rtl/mpf_link_ob.v rtl/sva/mpf_link_ob_checker.sv dv/unit/ob/tb_ob.sv
 
-.PHONY: test-unit $(UNIT_TESTS)
+.PHONY: test-unit $(UNIT_TESTS) $(UNIT_TESTS:test-unit-%=build-unit-%)
 
 test-unit:
 	BUILD=$(BUILD) dv/run_suite.sh $(UNIT_TESTS)
@@ -40,3 +40,14 @@ test-unit-link:
 
 test-unit-ob:
 	BUILD=$(abspath $(BUILD)) $(UNIT_RUN) ob 11 $(UNIT_OB_FILES)
+
+# the build of each unit test alone, so that make mutants can tell a build failure from a kill
+build-unit-xlat build-unit-chase build-unit-req build-unit-ob: build-unit-%:
+	UNIT_BUILD_ONLY=1 $(MAKE) --no-print-directory test-unit-$*
+
+build-unit-regs build-unit-stride build-unit-dep:
+	$(MAKE) --no-print-directory -C dv/unit/$(@:build-unit-%=%) BUILD=$(abspath $(BUILD))/$(@:build-unit-%=%) \
+		$(abspath $(BUILD))/$(@:build-unit-%=%)/Vtb_$(@:build-unit-%=%)
+
+build-unit-link:
+	$(MAKE) --no-print-directory -C dv/unit/link BUILD=$(abspath $(BUILD))/link build

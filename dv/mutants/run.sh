@@ -1,12 +1,15 @@
 #!/usr/bin/env bash
 # Applies each mutant of the table to a copy of the repository and runs its test.
-# Usage: run.sh TABLE [ID ...]. A mutant is killed only when its RTL builds and its test then fails.
+# Usage: run.sh TABLE [ID ...]. A mutant is killed only when its RTL and its unit testbench build
+# and its test then fails. A unit testbench that does not build around RTL that lints is a failure.
 set -u
 table=$1
 shift
 root=$(git rev-parse --show-toplevel)
 work=${MUTANT_WORK:-$root/build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
+# compile jobs of each row, so that the rows side by side use the cores once
+row_jobs=${MUTANT_ROW_JOBS:-$(( $(nproc) / jobs > 0 ? $(nproc) / jobs : 1 ))}
 mkdir -p "$work"
 
 run_one() {
@@ -24,7 +27,13 @@ run_one() {
     echo -e "$id\tno-build"
     return
   fi
-  if timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory "$target" >"$copy/test.log" 2>&1; then
+  if ! make -C "$copy" --no-print-directory NPROC="$row_jobs" "${target/#test-unit-/build-unit-}" \
+    >"$copy/test-build.log" 2>&1; then
+    echo -e "$id\ttest-build-failed"
+    return
+  fi
+  if timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory NPROC="$row_jobs" "$target" \
+    >"$copy/test.log" 2>&1; then
     echo -e "$id\tsurvived"
   else
     rc=$?
@@ -36,7 +45,7 @@ run_one() {
   fi
 }
 export -f run_one
-export root work
+export root work row_jobs
 
 tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind operator old new target status; do
   if [ "$#" -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then

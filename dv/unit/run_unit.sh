@@ -2,6 +2,7 @@
 # usage: run_unit.sh UNIT SEED FILE...
 # builds tb_UNIT from dv/unit/UNIT and the files given (relative to the repository) and runs
 # it; the last line is the testbench's "N passed, N failed"
+# UNIT_BUILD_ONLY=1 stops after the build, with a zero exit status only when it built
 set -euo pipefail
 if [ $# -lt 3 ]; then
   echo "usage: $0 UNIT SEED FILE..."
@@ -28,6 +29,7 @@ if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   echo "0 passed, 1 failed"
   exit 1
 fi
+[ "${UNIT_BUILD_ONLY:-0}" = 1 ] && exit 0
 
 status=0
 "$build/obj/V$top" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
