@@ -65,9 +65,8 @@ clean:
 	rm -rf $(BUILD)
 
 # tests
-# test-top and timing-summary share the testbench and traces, so both are built first and then
-# every suite target runs at once; a build that fails here fails again in test-top with its log
+# The unit tests start at once. test-top and timing-summary share the testbench and the traces,
+# so they start once both are built, and a build that fails there fails again in test-top with its log.
 test:
 	@mkdir -p $(TB_DIR)
-	@$(MAKE) --no-print-directory -j$(NPROC) tb-build traces >$(TB_DIR)/prebuild.log 2>&1 || true
-	BUILD=$(BUILD) dv/run_suite.sh $(UNIT_TESTS) test-top timing-summary
+	BUILD=$(BUILD) NPROC=$(NPROC) SUITE_PREBUILD="tb-build traces" dv/run_suite.sh $(UNIT_TESTS) -- test-top timing-summary

@@ -1,20 +1,45 @@
 #!/usr/bin/env bash
 # Runs the make targets given side by side, reads each one's closing "N passed, N failed" line and sums them.
 # A target that exits non-zero without such a line counts as one failure.
+# Usage: run_suite.sh TARGET... [-- TARGET...]. The targets after -- start once the make targets
+# in SUITE_PREBUILD are built, which the targets before -- do not wait for.
 set -u
 build=${BUILD:-build}
 mkdir -p "$build/suite"
 
-# every target at once, each with its own log and exit status
-for target in "$@"; do
-  log="$build/suite/$target.log"
+start_target() {
+  local log="$build/suite/$1.log"
   rm -f "$log" "$log.rc"
   (
-    make --no-print-directory "$target" >"$log" 2>&1
+    make --no-print-directory "$1" >"$log" 2>&1
     echo $? >"$log.rc"
   ) &
+}
+
+early=()
+late=()
+seen_late=0
+for target in "$@"; do
+  if [ "$target" = -- ]; then
+    seen_late=1
+  elif [ "$seen_late" -eq 1 ]; then
+    late+=("$target")
+  else
+    early+=("$target")
+  fi
 done
+
+# A prebuild that fails is not reported here, because the targets that need it fail with its log.
+for target in "${early[@]}"; do start_target "$target"; done
+if [ "${#late[@]}" -gt 0 ]; then
+  if [ -n "${SUITE_PREBUILD:-}" ]; then
+    # shellcheck disable=SC2086
+    make --no-print-directory -j"${NPROC:-2}" $SUITE_PREBUILD >"$build/suite/prebuild.log" 2>&1 || true
+  fi
+  for target in "${late[@]}"; do start_target "$target"; done
+fi
 wait
+set -- "${early[@]}" "${late[@]}"
 
 total_pass=0
 total_fail=0
