@@ -1802,6 +1802,111 @@ FILE...``, which ``dv/unit.mk`` calls with the file list of each unit.
    * - Exit status
      - Non-zero when a case failed, the simulation exited non-zero, the
        build failed or the run ended early
+   * - ``UNIT_BUILD_ONLY=1``
+     - Stops after the build, with a zero exit status only when it built
+       (``make build-unit-<unit>``)
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages and runs ``make lint elab test coverage
+formal mutants``. The targets run one after another, and each prints its own
+``N passed, N failed`` line or verdict.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - What it builds and runs
+   * - ``make lint``
+     - Verilator, slang and the Verible format check side by side.
+   * - ``make elab``
+     - One Yosys read of the whole design.
+   * - ``make test``
+     - The unit tests start at once, each with its own build. Beside them the
+       testbench and the traces are built, and once both are there
+       ``test-top`` and ``timing-summary`` start. The testbench is built once,
+       with the coverage counters of ``coverage.rst``, and every test run
+       writes its data file. The closing line sums the ``N passed, N failed``
+       lines of all targets.
+   * - ``make coverage``
+     - No build of its own. A top-level test whose data file from
+       ``make test`` is newer than the binary and the test's trace, from a
+       run of at most ``COV_TIMEOUT``, is taken as it is, and any other test
+       runs again.
+   * - ``make formal``
+     - The proofs in parallel, longest first, then the Verilator build of the
+       bound checkers with ``NPROC`` compile jobs and their random run.
+   * - ``make mutants``
+     - For each row a copy of the repository with the fault applied, a lint
+       of ``mpf_top`` in Verilator and slang, the build of the row's unit
+       testbench (``make build-unit-<unit>``) and then its test.
+       ``MUTANT_JOBS`` rows run side by side (one per core by default), each
+       with ``MUTANT_ROW_JOBS`` compile jobs (the cores divided by the rows).
+
+A mutant is killed only when its test built and then failed, which means a
+failed check or the testbench's own cycle watchdog. A row that does not lint
+leaves the table (``no-build``). A row whose RTL lints but whose unit
+testbench does not build (``test-build-failed``), a survivor and a row that
+runs past ``MUTANT_TIMEOUT`` (900 s) each fail ``make mutants``. A scratch
+copy of ``dv/unit/chase/tb_chase.sv`` with a syntax error gives
+``test-build-failed`` for ``m05`` and a failing target, where the runner
+without the build step counted the same row as killed.
+
+The figures below were measured one command at a time with ``NPROC=2`` in a
+working tree of its own, on an eight-core machine shared with a synthesis, a
+layout and other builds, so the wall times vary with that load. A whole
+``bash .ci/run`` has not been timed with these targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Command
+     - Before
+     - After
+     - Note
+   * - ``make tb-build``
+     - 314 s (495 s CPU)
+     - 519 s (679 s CPU)
+     - now with the coverage counters
+   * - ``make cov-build``
+     - 538 s (566 s CPU)
+     - no build
+     - served by ``build/tb/``
+   * - ``build/tb/Vtb_top`` on one core: ``list_walk``, ``noise``,
+       ``trace_rand_values``, ``timing_rand_values``
+     - 2.4, 1.0, 3.2, 26.1 s
+     - 3.4, 1.7, 5.5, 44.5 s
+     - the binary with the counters, logs equal but for the run time
+   * - ``make formal-proofs`` of ``link_queue``, ``chase_entry``,
+       ``chase_life``, ``chase_engine``
+     - not measured
+     - 58, 62, 20, 3 s, all pass
+     - the harnesses read the bound checkers
+   * - ``make formal-sva``
+     - 112 s, its build on one job
+     - 53 s, its build on two jobs
+     - pass, seed 11
+   * - ``dv/mutants/run.sh`` of ``m05`` (``MUTANT_JOBS=1``, two compile jobs)
+     - 99 s, killed
+     - 93 s, killed
+     - the second test build finds nothing to do
+   * - ``make test-unit-<unit>``, one after another
+     - xlat 26 s, regs 15 s, stride 40 s (one compile job), chase 57 s, dep
+       100 s, link 39 s, ob 42 s, req 28 s
+     - not measured
+     - stride now takes ``NPROC`` compile jobs
+   * - ``make lint-verilator``, ``lint-slang``, ``lint-format``, ``elab``
+     - 46 s, 1.7 s, 2.5 s, 32 s
+     - unchanged
+     -
+
+Before, ``make test`` built the testbench and ``make coverage`` built it again
+with the counters and ran every top-level test a second time. Now one build
+of 679 s CPU takes the place of two of 495 s and 566 s, every top-level and
+timing test runs about 1.5 to 1.7 times longer, and no test runs twice.
 
 Gate-level checks
 -----------------

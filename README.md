@@ -105,14 +105,16 @@ make lint elab test coverage formal mutants
 | `make pnr-unit UNIT=<unit>`, `make pnr-synth UNIT=<unit>`, `make pnr-check PNR_TOP=mpf_<unit>` | Layout of one unit at its size (`PNR_SIZE=full` or `reduced` overrides), the cell count of its synthesis step alone, and the figures and verdict of its last layout |
 | `make gls-synth`, `make gls-test`, `make gls-reset` | Reduced-size netlist, top-level tests on it in Verilator, and reset from X in Icarus (outside CI, `doc/verification.rst`) |
 
-`make test` builds the testbench and the traces first and then runs the unit
-and top-level targets at the same time. `make mutants` runs one row per core
-(`MUTANT_JOBS` sets another count). Every Verilator build compiles through
-ccache when it is installed, with the cache in `build/ccache/`, so the mutant
-copies reuse the objects they share with the unit builds. `OBJCACHE=` on the
-make command line turns the cache off. On a clean clone with an empty home
-folder, `bash .ci/run` took 31 min 46 s on an 8-core build machine that was
-also running a synthesis and a layout.
+`make test` starts the unit tests at once and the top-level targets as soon
+as the testbench and the traces are built. The testbench is built once, with
+coverage counters, and `make coverage` reuses the data files of the runs of
+`make test` instead of building and running again. `make mutants` runs one
+row per core (`MUTANT_JOBS` sets another count). Every Verilator build
+compiles through ccache when it is installed, with the cache in
+`build/ccache/`, so the mutant copies reuse the objects they share with the
+unit builds. `OBJCACHE=` on the make command line turns the cache off. What
+each CI target builds and runs, and the time of each as measured, is in
+`doc/verification.rst` (Continuous integration).
 
 The kernels are built with `gcc-riscv64-unknown-elf`. Spike is not packaged
 on the build machines, so the nearest served package, qemu-user's
