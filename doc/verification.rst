@@ -1767,7 +1767,9 @@ Running
        and ``MEASURE timing`` lines. The timing tests are not part of
        ``make test-top``.
    * - ``build/tb/Vtb_top +TEST=<name> +TRACE=<file>``
-     - Runs a trace test on any trace file.
+     - Runs a trace test on any trace file. The coverage counters go to
+       ``logs/coverage.dat`` unless ``+verilator+coverage+file+<file>``
+       names another file.
 
 ``+VERBOSE`` prints every request, and the environment variable
 ``MPF_MODEL_DEBUG`` prints every link op of the model.
