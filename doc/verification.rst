@@ -1898,7 +1898,7 @@ layout and other builds, so the wall times vary with that load. A whole
    * - ``make test-unit-<unit>``, one after another
      - xlat 26 s, regs 15 s, stride 40 s (one compile job), chase 57 s, dep
        100 s, link 39 s, ob 42 s, req 28 s
-     - not measured
+     - stride 25 s, the others not measured
      - stride now takes ``NPROC`` compile jobs
    * - ``make lint-verilator``, ``lint-slang``, ``lint-format``, ``elab``
      - 46 s, 1.7 s, 2.5 s, 32 s
