@@ -85,7 +85,7 @@ task automatic test_switch_head();
 endtask
 
 // The switch follows a confident record by 1 to 16 cycles while its candidate waits for a
-// walk, and nothing retires in the new context last_switch the next record.
+// walk, and nothing retires in the new context before the next record.
 task automatic test_switch_walk();
   longint unsigned pc = 64'h9200;
   longint unsigned base = 64'h0000_0300_2201_e000 - 8 * SwitchStride;
@@ -163,7 +163,7 @@ task automatic release_held(longint due);
   foreach (l2_pending[i]) if (l2_pending[i].due > cycle + HeldLatency / 2) l2_pending[i].due = due;
 endtask
 
-// Value reads accepted last_switch a switch are answered from the cycle after it, one a cycle.
+// Value reads accepted before a switch are answered from the cycle after it, one a cycle.
 task automatic test_switch_answers();
   int next = 0;
   int held;
@@ -305,8 +305,8 @@ task automatic test_acc_many_links();
   check_end(1'b0);
 endtask
 
-// A walk accepted last_switch a reset of the block alone, answered after a new walk of its page
-// with the translation read last_switch a flush changed the page.
+// A walk accepted before a reset of the block alone and answered with the translation read
+// before a flush changed the page. A new miss to the page waits for that answer.
 task automatic test_reset_walk_reserved();
   longint unsigned a_pc = CodeBase + 64'h3000;
   longint unsigned b_pc = CodeBase + 64'h3100;
@@ -353,9 +353,12 @@ task automatic test_reset_walk_reserved();
     push_insn(b_pc, op_ld(6, 11, 0), 2'b00, b_base + 128 * longint'(i), 64'h0);
     push_break();
   end
-  for (int i = 0; i < 400 && walks_seen == 0; i++) tick();
-  if (walks_seen == 0) fail("no walk after the reset");
+  // a miss to the page of the reserved walk waits for that walk's answer
+  tick(300);
+  expect_eq("walks while the pre-reset walk of the page is held", walks_seen, 0);
   foreach (tlb_pending[i]) if (tlb_pending[i].before_reset) tlb_pending[i].due = cycle;
+  for (int i = 0; i < 400 && walks_seen == 0; i++) tick();
+  if (walks_seen == 0) fail("no walk after the pre-reset answer");
   repeat (100) begin
     tick();
     if (rst_n && m_l2_req_valid && m_l2_req_ready) begin
@@ -370,7 +373,7 @@ task automatic test_reset_walk_reserved();
   expect_ge("prefetches to the page after the flush", new_lines, 1);
 endtask
 
-// Value reads accepted last_switch a reset of the block alone stay held while new reads issue.
+// Value reads accepted before a reset of the block alone stay held while new reads issue.
 task automatic test_reset_read_reserved();
   int next = 0;
   int held;
