@@ -684,7 +684,8 @@ static void link_apply(link_entry_t *e, const obs_t *o, int index, link_step_t *
       if (s->q[i] < 3) s->q[i]++;
       continue;
     }
-    s->q[i] = (fresh || !usable) ? 0 : (s->q[i] > 0 ? s->q[i] - 1 : 0);
+    // a beta_i out of range is stored as unusable, and Q still only steps down
+    s->q[i] = fresh ? 0 : (s->q[i] > 0 ? s->q[i] - 1 : 0);
     s->beta[i] = usable ? (int64_t)beta : 0;
     s->usable[i] = usable;
   }
@@ -745,18 +746,18 @@ int link_step(link_entry_t *e, ob_t *ob, uint16_t hash, uint16_t stamp, uint64_t
     return step->kind;
   }
 
-  // candidate observations: the self-observation, then the buffer newest first, four at most
+  // observations of the instance the entry last saw: the self-observation, then the buffer
+  // newest first, four at most
   obs_t taken[4];
   int taken_count = 0;
-  if (self) taken[taken_count++] = *self;
+  if (self && self->stamp == e->stamp) taken[taken_count++] = *self;
   for (int i = ob->count - 1; i >= 0 && taken_count < 4; i--)
-    if (ob->entry[i].hash == hash) taken[taken_count++] = ob->entry[i];
+    if (ob->entry[i].hash == hash && ob->entry[i].stamp == e->stamp) taken[taken_count++] = ob->entry[i];
 
   // every visible observation of the producer leaves the buffer, applied or purged
   int visible = (self != NULL) + ob_purge(ob, hash);
   int used[4] = {0};
   for (int i = 0; i < taken_count; i++) {
-    if (taken[i].stamp != e->stamp) continue;
     int slot = -1;
     for (int k = 0; k < 4; k++)
       if (e->slot[k].valid && e->slot[k].consumer == taken[i].consumer) slot = k;
@@ -1441,6 +1442,23 @@ void mpf_model_dump_missing(int limit) {
            (unsigned long long)b->line, b->pf_id, b->epoch, (unsigned long long)b->cycle, (unsigned long long)b->left);
     limit--;
   }
+}
+
+// Q (which 0), usable flag (1) or beta (2) of one alpha of a consumer's slot, -1 when the
+// producer's entry or the slot is missing
+int64_t mpf_model_slot(int64_t producer_pc, int64_t consumer_pc, int alpha_index, int which) {
+  uint16_t hash = pc_hash((uint64_t)producer_pc);
+  uint16_t consumer = pc_hash((uint64_t)consumer_pc);
+  const link_entry_t *e = &m.link[hash & 511];
+  if (!e->valid || e->tag != hash >> 9 || alpha_index < 0 || alpha_index > 3) return -1;
+  for (int k = 0; k < 4; k++) {
+    const slot_t *s = &e->slot[k];
+    if (!s->valid || s->consumer != consumer) continue;
+    if (which == 0) return s->q[alpha_index];
+    if (which == 1) return s->usable[alpha_index];
+    return s->beta[alpha_index];
+  }
+  return -1;
 }
 
 // the unbounded buffer check, also on with MPF_MODEL_OB_CHECK set

@@ -200,6 +200,7 @@ int mpf_model_chase_take(int64_t *va, int *kind, int *pf_id);
 int64_t mpf_model_chase_op(void);
 int64_t mpf_model_chase_info(int which);
 int64_t mpf_model_run_allowance(int64_t run);
+int64_t mpf_model_slot(int64_t producer_pc, int64_t consumer_pc, int alpha_index, int which);
 
 // accuracy monitor, driven by the requests and feedback seen at the ports
 void mpf_acc_reset(void);

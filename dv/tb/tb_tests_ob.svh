@@ -262,7 +262,182 @@ task automatic test_stride_short();
             prefetched + candidate_drops(), wanted);
 endtask
 
-string ob_test_names[$] = '{"ob_supersede", "ob_switch_loss", "self_obs_tag_miss", "stride_short"};
+// prefetches to the L1 by virtual line, for tests that check which ops predict
+int l1_prefetch_lines[longint];
+
+always @(posedge clk)
+  if (rst_n && m_l2_req_valid && m_l2_req_ready && m_l2_req_type == `MPF_REQ_PF_L1) begin
+    longint vpn;
+    int flags;
+    if (mpf_env_reverse(cur_asid, longint'(m_l2_req_line[49:6]), vpn, flags) != 0)
+      l1_prefetch_lines[longint'(sext48({vpn[35:0], m_l2_req_line[5:0], 6'h0})>>6)]++;
+  end
+
+import "DPI-C" function longint mpf_model_slot(
+  input longint producer_pc,
+  input longint consumer_pc,
+  input int alpha_index,
+  input int which
+);
+
+// A link of alpha 1 and beta 16 trained to Q = 3, then one producer value far outside the
+// 48-bit range of beta_i. The consumer's rs1 also carries a chain of an older load, so that a
+// chain-select flip would pair its later observations with that load instead.
+
+localparam longint unsigned BetaProducerPc = CodeBase + 64'h3000;
+localparam longint unsigned BetaConsumerPc = CodeBase + 64'h3104;
+localparam longint unsigned BetaGarbage = 64'hf1bb_cdcb_a182_093d;
+localparam int BetaTrain = 20;
+localparam int BetaInstances = 30;
+localparam int BetaGap = 12;
+
+task automatic test_beta_out_of_range();
+  longint q_seen[$];
+  longint unsigned values[$];
+  int want_q[4] = '{3, 2, 1, 2};
+  int want_usable[4] = '{1, 0, 1, 1};
+  int recognized = 0;
+  start();
+  configure(CtrlDirectOnly);
+  l1_prefetch_lines.delete();
+  map_region(1, IndexBase, 64'h1000);
+  map_region(1, PoolBase, longint'(BetaInstances) * 4096 + 4096);
+  push_insn(BetaProducerPc - 12, op_lui(10, 0));
+  push_insn(BetaProducerPc - 8, op_lui(13, 0));
+  push_insn(BetaProducerPc - 4, op_ld(9, 13, 0), 2'b00, IndexBase + 64'h800, 0);
+  push_idle(BetaGap);
+  for (int i = 0; i < BetaInstances; i++) begin
+    longint unsigned value = PoolBase + 64'h1000 * longint'(i);
+    values.push_back(value);
+    push_insn(BetaProducerPc, op_ld(5, 10, 0), 2'b00, IndexBase + 8 * longint'(i),
+              i == BetaTrain ? BetaGarbage : value);
+    push_insn(BetaProducerPc + 4, op_add(5, 5, 9));
+    push_idle(BetaGap - 1);
+    if (i >= BetaTrain && i <= BetaTrain + 3) begin
+      wait_retired();
+      q_seen.push_back(mpf_model_slot(BetaProducerPc, BetaConsumerPc, 0, 0));
+      if (mpf_model_slot(BetaProducerPc, BetaConsumerPc, 0, 1) != want_usable[i-BetaTrain])
+        fail($sformatf(
+             "model beta of alpha 1 after op %0d: usable %0d, expected %0d",
+             i,
+             mpf_model_slot(
+                 BetaProducerPc, BetaConsumerPc, 0, 1
+             ),
+             want_usable[i-BetaTrain]
+             ));
+    end
+    push_insn(BetaConsumerPc, op_ld(6, 5, 16), 2'b00, value + 16, rnd64());
+    push_idle(BetaGap - 1);
+  end
+  check_end();
+
+  // the op of instance i applies the consumer of instance i - 1
+  $display("MEASURE beta_out_of_range: model Q of alpha 1 from op %0d: %0d %0d %0d %0d, flips %0d",
+           BetaTrain, q_seen[0], q_seen[1], q_seen[2], q_seen[3], mpf_model_stat(StatFlips));
+  foreach (want_q[k])
+    expect_eq($sformatf("model Q after op %0d", BetaTrain + k), q_seen[k], want_q[k]);
+  expect_eq("model beta of alpha 1 at the end", mpf_model_slot(BetaProducerPc, BetaConsumerPc, 0, 2
+            ), 16);
+  expect_eq("model chain-select flips", mpf_model_stat(StatFlips), 0);
+
+  // ops 5 to 20 and from 24 on see Q of 2 or more and a matching observation
+  for (int i = 5; i < BetaInstances; i++) if (i <= BetaTrain || i >= BetaTrain + 4) recognized++;
+  expect_eq("OBS_RECOGNIZED against hand count", counter_value[`MPF_CNT_OBS_RECOGNIZED],
+            recognized);
+  for (int i = 0; i < BetaInstances; i++) begin
+    longint line = longint'((values[i] + 16) >> 6);
+    bit want = i >= 5 && i < BetaTrain || i >= BetaTrain + 4;
+    if (l1_prefetch_lines.exists(line) != want)
+      fail($sformatf("op %0d: prefetch to the L1 of its consumer %s", i, want ? "missing" : "issued"
+           ));
+  end
+endtask
+
+// An op applies the observations of the instance its entry last saw, whatever newer ones of
+// the producer wait. Each newer instance is the third user load of its group, so its record
+// is dropped while the dependence table still tracks it.
+
+localparam longint unsigned StampProducerPc = CodeBase + 64'h3400;
+localparam longint unsigned StampConsumerPc = CodeBase + 64'h3504;
+localparam longint unsigned StampFillerPc = CodeBase + 64'h3608;
+localparam int StampTrain = 8;
+
+task automatic stamp_select_part(longint unsigned pc, int newer, bit self_observation, int part);
+  longint recognized_before, purge_before, recognized_after, purge_after;
+  longint model_recognized, model_purge;
+  longint unsigned base = PoolBase + 64'h10_0000 * longint'(part);
+  longint unsigned index = IndexBase + 64'h1000 * longint'(part);
+  longint unsigned first_value = base;
+  map_region(1, index, 64'h1000);
+  map_region(1, base, longint'(StampTrain + newer + 2) * 4096 + 4096);
+  push_insn(pc - 4, op_lui(6, 0));
+  push_idle(BetaGap);
+  for (int i = 0; i <= StampTrain + newer; i++) begin
+    longint unsigned value = base + 64'h1000 * longint'(i);
+    bit dropped = i > StampTrain;
+    if (dropped) begin
+      push_insn(StampFillerPc, op_ld(20, 13, 0), 2'b00, index + 64'h800, rnd64());
+      push_insn(StampFillerPc + 4, op_ld(21, 13, 8), 2'b00, index + 64'h808, rnd64());
+    end
+    push_insn(pc, op_ld(5, 6, 0), 2'b00,
+              self_observation && dropped ? first_value : index + 8 * longint'(i), value);
+    push_idle(BetaGap - 1);
+    push_insn(pc + 64'h104, op_ld(7, 5, 16), 2'b00, value + 16, rnd64());
+    push_idle(BetaGap - 1);
+    if (i == StampTrain) begin
+      first_value = value;
+      if (self_observation) push_insn(pc + 8, op_addi(6, 5, 0));
+    end
+  end
+  wait_retired();
+  tick(BetaGap);
+  counter_now(`MPF_CNT_OBS_RECOGNIZED, recognized_before);
+  counter_now(`MPF_CNT_DROP_OB_PURGE, purge_before);
+  model_recognized = mpf_model_counter(`MPF_CNT_OBS_RECOGNIZED);
+  model_purge = mpf_model_counter(`MPF_CNT_DROP_OB_PURGE);
+
+  // the producer alone: its entry's last stamp is that of instance StampTrain
+  push_insn(pc, op_ld(5, 6, 0), 2'b00, self_observation ? first_value : index + 64'h400,
+            base + 64'h1000 * longint'(StampTrain + newer + 1));
+  push_idle(BetaGap);
+  wait_retired();
+  tick(BetaGap);
+  counter_now(`MPF_CNT_OBS_RECOGNIZED, recognized_after);
+  counter_now(`MPF_CNT_DROP_OB_PURGE, purge_after);
+  model_recognized = mpf_model_counter(`MPF_CNT_OBS_RECOGNIZED) - model_recognized;
+  model_purge = mpf_model_counter(`MPF_CNT_DROP_OB_PURGE) - model_purge;
+  $display(
+      "MEASURE ob_stamp_select: %0d newer instances%s, OBS_RECOGNIZED +%0d (model +%0d), DROP_OB_PURGE +%0d (model +%0d)",
+      newer, self_observation ? " and a self-observation" : "",
+      recognized_after - recognized_before, model_recognized, purge_after - purge_before,
+      model_purge);
+  expect_eq($sformatf("model OBS_RECOGNIZED step, %0d newer", newer), model_recognized, 1);
+  expect_eq($sformatf("model DROP_OB_PURGE step, %0d newer", newer), model_purge, newer);
+  expect_eq($sformatf("OBS_RECOGNIZED step, %0d newer", newer),
+            recognized_after - recognized_before, model_recognized);
+  expect_eq($sformatf("DROP_OB_PURGE step, %0d newer", newer), purge_after - purge_before,
+            model_purge);
+endtask
+
+task automatic test_ob_stamp_select();
+  start();
+  configure(CtrlDirectOnly);
+  pack_loads = 4;
+  push_insn(StampFillerPc - 4, op_lui(13, 0));
+  stamp_select_part(StampProducerPc, 4, 1'b0, 0);
+  stamp_select_part(StampProducerPc + 64'h40, 3, 1'b1, 1);
+  check_end();
+  pack_loads = 2;
+endtask
+
+string ob_test_names[$] = '{
+    "ob_supersede",
+    "ob_switch_loss",
+    "self_obs_tag_miss",
+    "stride_short",
+    "beta_out_of_range",
+    "ob_stamp_select"
+};
 
 function automatic int ob_test_number(string name);
   foreach (ob_test_names[i]) if (ob_test_names[i] == name) return 600 + i;
@@ -290,5 +465,17 @@ end
 initial begin
   wait (selected == 603);
   test_stride_short();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 604);
+  test_beta_out_of_range();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 605);
+  test_ob_stamp_select();
   finish_test();
 end
