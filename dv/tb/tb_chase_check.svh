@@ -25,6 +25,9 @@ typedef struct {
   longint line;
   longint source_line;
   bit source_filtered;
+  bit source_buffered;
+  bit prefetched;
+  longint requests_then;
   longint unsigned va;
   longint op;
   longint run;
@@ -65,9 +68,14 @@ int op_unmet[longint];
 bit op_consumer_issued[longint];
 longint op_run[longint];
 longint need_endings = 0;
+// ops whose unmet read met a prefetch of its line in the filter window, and their endings
+bit op_prefetched[longint];
+bit op_read_unmet[longint];
+longint need_endings_prefetched = 0;
 
 // run-ahead ops that left everything unmet, per run, and the skips the run's K steps allow
 longint run_unmet[longint];
+longint run_prefetched[longint];
 longint run_skips_used = 0;
 
 // cycles in which a hop chase of each producer may have ended on a read that met the filter
@@ -159,7 +167,11 @@ function automatic void need_reset();
   op_consumer_issued.delete();
   op_run.delete();
   need_endings = 0;
+  op_prefetched.delete();
+  op_read_unmet.delete();
+  need_endings_prefetched = 0;
   run_unmet.delete();
+  run_prefetched.delete();
   run_skips_used = 0;
   hop_cut.delete();
   run_ops.delete();
@@ -184,6 +196,8 @@ function automatic void need_abandon(bit clear_buffer);
   op_unmet.delete();
   op_consumer_issued.delete();
   op_run.delete();
+  op_prefetched.delete();
+  op_read_unmet.delete();
   run_last_at.delete();
   run_last_line.delete();
   late_probes.delete();
@@ -255,7 +269,35 @@ function automatic void need_error_answer(longint line);
   vread_open.delete(line);
 endfunction
 
+// Kind of each request in the filter window. The scoreboard's filter_history holds the window
+// as the RTL sees it, with a placeholder for each entry withdrawn at an event, and its real
+// entries are the last requests here in the same order. While a line is in the window it is
+// prefetched at most once and value-read at most once, and a prefetch never follows a value
+// read of it.
+bit filter_kind_read[$];
+longint filter_kind_repeats = 0;
+
+function automatic void filter_kind_check(bit read, longint line);
+  int back = filter_kind_read.size() - 1;
+  for (int i = filter_history.size() - 2; i >= 0 && back >= 0; i--) begin
+    if (filter_history[i] < 0) continue;
+    if (filter_history[i] == line && (!read || filter_kind_read[back])) begin
+      filter_kind_repeats++;
+      fail($sformatf(
+           "%s of line 0x%0h after a %s of it within the filter window",
+           read ? "value read" : "prefetch",
+           line,
+           filter_kind_read[back] ? "value read" : "prefetch"
+           ));
+    end
+    back--;
+  end
+  filter_kind_read.push_back(read);
+  while (filter_kind_read.size() > FilterWindow) void'(filter_kind_read.pop_front());
+endfunction
+
 function automatic void need_request(bit [1:0] req_type, bit [49:0] line, bit [11:0] pf_id);
+  filter_kind_check(req_type == `MPF_REQ_VREAD, longint'(line));
   line_note(LineRequested, longint'(line));
   line_note(LineRequestIndex, longint'(line), ++requests_seen);
   if (req_type == `MPF_REQ_VREAD) begin
@@ -372,21 +414,40 @@ function automatic bit read_filtered(longint line);
 endfunction
 
 // An op whose entry was never allocated, or whose read was lost, loses its read and every
-// consumer prefetch under one counted ending. Once a consumer prefetch of the op has issued,
-// the entry had its word, so each other unmet need of the op stands for its own ending. A
+// consumer prefetch under one counted ending. Once a consumer prefetch of the op has issued
+// and its read is met, the entry had its word, so each other unmet need of the op stands for
+// its own ending. With its read unmet, no value read brought the word, and a prefetch of the
+// consumer's line came from another instance whose target shares the line. A
 // run-ahead op that lost everything may instead be an instance its run skipped when K
 // stepped up, which is settled per run at the end of the test.
 function automatic void op_settle(longint op);
   if (op_unmet[op] == 0) return;
-  if (op_consumer_issued[op]) need_endings += op_unmet[op];
+  if (verbose)
+    $display(
+        "OP %0d @%0d: unmet %0d, consumer issued %0d, run 0x%0h",
+        op,
+        cycle,
+        op_unmet[op],
+        op_consumer_issued[op],
+        op_run[op]
+    );
+  if (op_consumer_issued[op] && !op_read_unmet.exists(op)) need_endings += op_unmet[op];
   else if (op_run[op] >= 0) begin
-    if (!run_unmet.exists(op_run[op])) run_unmet[op_run[op]] = 0;
+    if (!run_unmet.exists(op_run[op])) begin
+      run_unmet[op_run[op]] = 0;
+      run_prefetched[op_run[op]] = 0;
+    end
     run_unmet[op_run[op]]++;
-  end else need_endings++;
+    if (op_prefetched.exists(op)) run_prefetched[op_run[op]]++;
+  end else begin
+    need_endings++;
+    if (op_prefetched.exists(op)) need_endings_prefetched++;
+  end
 endfunction
 
 // Excuses tied to the need's own chase, by its line, its source line and its link: for a
-// consumer, a request of the line that met the filter first or a source read that met an
+// consumer, a request of the line that met the filter first (after the word's answer, or
+// after the op when the value buffer held the word's line) or a source read that met an
 // earlier value read in the filter so that no word came, an error answer, the link disabled
 // by the accuracy monitor, or a hop chase working behind its producer. A prefetch of a read
 // need's line excuses nothing.
@@ -413,6 +474,8 @@ function automatic need_outcome_e need_outcome(chase_need_t need);
     if (mpf_acc_disabled_within(need.pf_id, need.start - NeedLookback, need.deadline) != 0)
       return NeedDisabled;
     if (need.source_filtered) return NeedFiltered;
+    if (need.source_buffered && line_filtered_at(need.line, need.start, need.requests_then))
+      return NeedFiltered;
     if (line_within(LineErrored, need.source_line, need.start - NeedLookback, need.deadline))
       return NeedErrored;
     if (line_history.exists(answers))
@@ -437,12 +500,21 @@ function automatic void need_close(chase_need_t need);
     op_open[need.op]--;
     if (outcome == NeedMet && need_consumer(need.kind)) op_consumer_issued[need.op] = 1'b1;
     if (unmet) op_unmet[need.op]++;
+    if (unmet && !need_consumer(need.kind)) op_read_unmet[need.op] = 1'b1;
+    if (unmet && !need_consumer(
+            need.kind
+        ) && (need.prefetched || line_within(
+            LineRequested, need.line, need.start - NeedLookback, need.deadline
+        )))
+      op_prefetched[need.op] = 1'b1;
     if (op_open[need.op] == 0) begin
       op_settle(need.op);
       op_open.delete(need.op);
       op_unmet.delete(need.op);
       op_consumer_issued.delete(need.op);
       op_run.delete(need.op);
+      op_prefetched.delete(need.op);
+      op_read_unmet.delete(need.op);
     end
   end
   if (need.kind == NeedHopRead && (outcome == NeedFiltered || outcome == NeedErrored))
@@ -567,6 +639,9 @@ function automatic void need_collect();
     need.line = line;
     need.source_line = physical_line(source);
     need.source_filtered = read_filtered(need.source_line);
+    need.source_buffered = line_in_buffer(need.source_line);
+    need.requests_then = requests_seen;
+    need.prefetched = line_in_filter(line);
     need.va = va;
     need.op = mpf_model_chase_op();
     need.run = kind == NeedRunaheadRead || kind == NeedRunaheadConsumer ? mpf_model_chase_info(1) :
@@ -596,17 +671,15 @@ endfunction
 
 // Counted endings that can leave a need unmet and that no port shows for one chase: drops
 // that depend on queue, table or channel state, a read that timed out, lost chase events and
-// a hop chase overtaken by its producer. Error answers and disabled links are tied to the
-// needs of their own chase above instead. The filter is tied there too, but kernel_isort
-// leaves three more endings than the other counters explain, so it stays here as well.
+// a hop chase overtaken by its producer. Filter drops, error answers and disabled links are
+// tied to the needs of their own chase above instead.
 function automatic longint need_excuses();
-  int reasons[13] = '{
+  int reasons[12] = '{
       `MPF_CNT_DROP_CHASE_FULL,
       `MPF_CNT_DROP_QUEUE_VREAD,
       `MPF_CNT_DROP_QUEUE_CHASE,
       `MPF_CNT_DROP_STALE,
       `MPF_CNT_DROP_MISSQ,
-      `MPF_CNT_DROP_FILTER,
       `MPF_CNT_DROP_TIMEOUT,
       `MPF_CNT_DROP_TLB_STALE,
       `MPF_CNT_DROP_WITHDRAW,
@@ -682,6 +755,16 @@ function automatic void need_check();
     run_skips_used += used;
     skips_allowed += allowance;
     need_endings += run_unmet[run] - used;
+    if (verbose)
+      $display(
+          "RUN 0x%0h: ops with nothing met %0d, skips allowed %0d, prefetched %0d",
+          run,
+          run_unmet[run],
+          allowance,
+          run_prefetched[run]
+      );
+    need_endings_prefetched += run_prefetched[run] < run_unmet[run] - used ? run_prefetched[run] :
+        run_unmet[run] - used;
   end
   for (int k = 0; k < NeedKinds; k++)
   if (need_total[k] > 0)
@@ -715,11 +798,12 @@ function automatic void need_check();
     );
   if (need_unmet_total() > 0)
     $display(
-        "RESULT %s: %0d unmet needs call for %0d counted endings, %0d counted",
+        "RESULT %s: %0d unmet needs call for %0d counted endings, %0d counted; %0d of the endings are of reads whose line a prefetch had put in the filter window",
         test_name,
         need_unmet_total(),
         need_endings,
-        excuses
+        excuses,
+        need_endings_prefetched
     );
   if (need_endings > excuses)
     fail($sformatf(

@@ -240,6 +240,93 @@ task automatic test_runahead_stride_line();
   expect_eq("run-ahead consumer needs met", consumer_met, need_total[NeedRunaheadConsumer]);
 endtask
 
+// run-ahead on records whose line another stride stream reaches first: Q loads +8 of the
+// record whose +0 the producer P loads, so Q's stride prefetches request the lines that P's
+// run-ahead reads need. The split variant walks Q over an array of its own.
+
+localparam longint unsigned SharedCodePc = CodeBase + 64'h4000;
+localparam longint unsigned SharedRecords = IndexBase + 64'h20_0000;
+localparam longint unsigned SplitRecords = IndexBase + 64'h40_0000;
+localparam int SharedIterations = 3000;
+localparam int SharedCounted = 1999;
+localparam int SharedIndices = 16384;
+localparam int SharedMinCovered = 1900;
+// a request of the consumer's line this long before it retires counts as made for it
+localparam int SharedLookback = 512;
+
+longint shared_consumer_retire[$];
+longint unsigned shared_consumer_va[$];
+longint shared_requested[longint][$];
+
+always @(posedge clk)
+  if (rst_n && (selected == 304 || selected == 305)) begin
+    if (m_l2_req_valid && m_l2_req_ready)
+      shared_requested[longint'(m_l2_req_line)].push_back(cycle);
+    for (int lane = 0; lane < 4; lane++)
+    if (s_ret_valid[lane] && s_ret_pc[lane*64+:64] == SharedCodePc + 16) begin
+      shared_consumer_retire.push_back(cycle);
+      shared_consumer_va.push_back(s_ret_va[lane*64+:64]);
+    end
+  end
+
+function automatic bit shared_covered(longint line, longint retire);
+  if (!shared_requested.exists(line)) return 1'b0;
+  foreach (shared_requested[line][i])
+  if (shared_requested[line][i] < retire && shared_requested[line][i] >= retire - SharedLookback)
+    return 1'b1;
+  return 1'b0;
+endfunction
+
+task automatic test_runahead_shared_line(bit shared);
+  longint unsigned q_records = shared ? SharedRecords : SplitRecords;
+  int covered = 0;
+  int first;
+  start();
+  configure(CtrlEn | CtrlStride | CtrlDirect | CtrlRunahead | CtrlL1, 4, 16);
+  shared_consumer_retire.delete();
+  shared_consumer_va.delete();
+  shared_requested.delete();
+  map_region(1, SharedRecords, longint'(SharedIterations) * 16 + 8192);
+  map_region(1, SplitRecords, longint'(SharedIterations) * 16 + 8192);
+  map_region(1, TargetBase, longint'(SharedIndices) * 8 + 4096);
+  for (int i = 0; i < SharedIterations + 64; i++) begin
+    poke(1, SharedRecords + 16 * longint'(i), longint'(rnd(SharedIndices)));
+    poke(1, q_records + 16 * longint'(i) + 8, rnd64());
+  end
+  push_insn(SharedCodePc - 12, op_lui(10, 0));
+  push_insn(SharedCodePc - 8, op_lui(11, 0));
+  push_insn(SharedCodePc - 4, op_lui(12, 0));
+  push_break();
+  for (int i = 0; i < SharedIterations; i++) begin
+    longint unsigned record = SharedRecords + 16 * longint'(i);
+    longint unsigned index = peek(1, record);
+    longint unsigned target = TargetBase + (index << 3);
+    longint unsigned q_record = q_records + 16 * longint'(i);
+    push_insn(SharedCodePc, op_ld(9, 12, 8), 2'b00, q_record + 8, peek(1, q_record + 8));
+    push_insn(SharedCodePc + 4, op_ld(5, 10, 0), 2'b00, record, index);
+    push_insn(SharedCodePc + 8, op_slli(6, 5, 3));
+    push_insn(SharedCodePc + 12, op_add(6, 6, 11));
+    push_insn(SharedCodePc + 16, op_ld(7, 6, 0), 2'b00, target, peek(1, target));
+    push_insn(SharedCodePc + 20, op_addi(10, 10, 16));
+    push_insn(SharedCodePc + 24, op_addi(12, 12, 16));
+    push_idle(3 + int'(rnd(6)));
+  end
+  wait_retired();
+  check_end(1'b0);
+
+  first = shared_consumer_retire.size() - SharedCounted;
+  for (int i = first; i >= 0 && i < shared_consumer_retire.size(); i++)
+    if (shared_covered(pa_line_of(1, shared_consumer_va[i]), shared_consumer_retire[i])) covered++;
+  $display(
+      "MEASURE %s: consumer lines requested within %0d cycles before the consumer retires, %0d of the last %0d; value reads %0d, run-ahead read needs %0d, unmet %0d, DROP_FILTER %0d",
+      test_name, SharedLookback, covered, SharedCounted, issued[`MPF_REQ_VREAD],
+      need_total[NeedRunaheadRead], need_unmet[NeedRunaheadRead],
+      counter_value[`MPF_CNT_DROP_FILTER]);
+  expect_eq("consumers retired", shared_consumer_retire.size(), SharedIterations);
+  expect_ge("consumer lines requested before the consumer retires", covered, SharedMinCovered);
+  expect_eq("filter window repeats by kind", filter_kind_repeats, 0);
+endtask
+
 // cyclic-lists trace: value reads must reach the 64- and 1,500-node lists while they are walked
 
 localparam int CyclicWalkSteps = 2500;
@@ -289,7 +376,9 @@ string chase_test_names[$] = '{
     "list_switch",
     "stride_change",
     "list_payload",
-    "runahead_stride_line"
+    "runahead_stride_line",
+    "runahead_shared_line",
+    "runahead_split_line"
 };
 
 function automatic int chase_test_number(string name);
@@ -324,5 +413,17 @@ end
 initial begin
   wait (selected == 303);
   test_runahead_stride_line();
+  finish_test();
+end
+
+initial begin
+  wait (selected == 304);
+  test_runahead_shared_line(1'b1);
+  finish_test();
+end
+
+initial begin
+  wait (selected == 305);
+  test_runahead_shared_line(1'b0);
   finish_test();
 end
