@@ -125,49 +125,63 @@ Design
        targets take the value reads away has not been traced. The test
        stays in the suite and is kept out of the verdict
        (``TIMING_KNOWN_FAIL``).
-   * - Run-ahead reads dropped at the filter by prefetches of their line
-     - The chase needs count a run-ahead or hop read as met only by a value
-       read of its line, so a read that meets a prefetch of its line in the
-       recent-line filter and is dropped leaves its need unmet, and no
-       consumer prefetch is made on it. ``interface.rst`` still gives that
-       drop as the outcome (Order and outcome where requests meet), while
-       the read must get its value for the chase to work. In
-       ``test-top-trace_rand_values`` 2,643 of 9,330 run-ahead read needs are
-       unmet, against 24 before the rule. The test passes only because the
-       unmet needs are matched against the counters in aggregate (2,251
-       endings called for, 3,970 counted, ``DROP_FILTER`` among them), see
-       Completeness with chasing on. A probe build (scratch copy, not kept) found
-       every one of the 2,358 value reads dropped as ``DUP`` on a line that
-       a stride prefetch had requested about 49 cycles earlier, none on a
-       line of another value read or link prefetch. The stride table's
-       run-ahead flag was set 118 times and cleared 117 times by off
-       notices, and no notice missed its entry. Each 16-byte element is
-       loaded at ``+0`` and ``+8``, so two load PCs walk the same lines.
-       Three rules were measured in scratch builds with
-       ``make test-timing-<trace>``, and none is adopted (design review
-       R6-3). Keeping the flag against off notices gives ``rand_values``
-       11.5% covered, 83.2% useful and 1,980 value reads, and leaves
-       ``spmv``, ``spmv8`` and ``colscan`` at their figures, but stops a
-       producer's stride stream for good once it was run ahead. Dropping
-       stride prefetches within eight lines of the last four value-read
-       lines gives ``rand_values`` 11.3% and ``colscan`` 86.3%, and slows
-       ``spmv8`` from 125,927 to 159,273 cycles (91.6% to 88.8% covered)
-       for a reason not found. ``LIMITS.D`` of 16 gives ``rand_values``
-       24.1% covered with only 268 value reads.
+   * - Value reads dropped at the filter after a prefetch of their line
+     - The RTL drops a value read whose line a prefetch put in the
+       recent-line filter (``DROP_FILTER``), and its chain ends.
+       ``interface.rst`` (Filter and output queue) issues such a read and
+       drops it only after a value read of its line. A probe build (scratch
+       copy, not kept) found every value read dropped on ``rand_values`` on
+       a line that a stride prefetch had requested about 49 cycles earlier.
+       Each 16-byte element there is loaded at ``+0`` and ``+8``, so two load
+       PCs walk the same lines. The tests below fail on it and are kept out
+       of the verdict (``TOP_KNOWN_FAIL``, ``TIMING_KNOWN_FAIL``). Their
+       figures are of ``make test-top-<name>`` and ``make test-timing-<trace>``
+       on the RTL of ``a4cd4c6``, seed 7.
+   * - ``runahead_shared_line`` fails
+     - 0 of the last 1,999 consumer lines are requested within 512 cycles
+       before their consumer retires (at least 1,900 asked), with 4 value
+       reads and 2,995 ``DROP_FILTER``, and 2,966 chase endings are called
+       for against none counted, all on reads whose line a prefetch had
+       requested. The control ``runahead_split_line`` passes with 1,956 of
+       1,999 and 751 value reads.
    * - ``runahead_stride_line`` fails
-     - In each of the four walks the stride prefetches of the first lines
-       run four lines ahead before the link predicts, and the run-ahead
-       reads of the line they reached are then dropped at the filter
-       (``DROP_FILTER``). 32 of 580 run-ahead read needs and 22 of 516
-       run-ahead consumer needs are unmet, 8 reads per walk
-       (``test-top-runahead_stride_line``). The test is kept out of the
-       verdict (``TOP_KNOWN_FAIL``).
+     - 32 of 580 run-ahead read needs and 18 of 516 run-ahead consumer needs
+       are unmet, 8 reads per walk on the line that the walk's stride
+       prefetches reached before its link predicted. The unmet ops fit in
+       the instances that K steps may skip, so the completeness check passes
+       and the test's own check that every need is met fails.
+   * - ``trace_rand_values`` fails the chase needs
+     - 2,251 counted endings are called for and 394 are counted, and all
+       2,251 belong to reads whose line a prefetch had requested.
+   * - ``stride_change`` fails the chase needs
+     - 2 counted endings are called for and none is counted. Both are
+       run-ahead reads whose line a prefetch had requested.
    * - ``timing_rand_values`` chase needs
-     - In the memory-timing replay of ``rand_values`` the same rule leaves
-       5,503 of 9,330 run-ahead read needs unmet, against 16 before, and
-       they call for 4,769 counted endings where 3,614 are counted
-       (``make test-timing-rand_values``). The test was already kept out of
-       the verdict for its floors (``TIMING_KNOWN_FAIL``).
+     - 4,549 counted endings are called for and 126 are counted, and 4,546
+       of them belong to reads whose line a prefetch had requested. The test
+       is also below its floors (above), a separate failure.
+   * - Unusable ``beta_i`` clears ``Q``
+     - The RTL sets every ``Q`` of a slot to 0 on an observation whose
+       ``beta_i`` is out of the 48-bit range, and sends a chain-select flip.
+       ``interface.rst`` (Link table) decrements ``Q`` and keeps the slot.
+       ``beta_out_of_range`` fails: ``OBS_RECOGNIZED`` is 16 against 22 (hand
+       count and model), because the flip pairs the consumer's later
+       observations with the older load on its other chain, and the
+       prefetches to the L1 of ops 24 to 29 are missing. ``list_payload``
+       fails on the same cause: its payload writes at ``+64`` overwrite the
+       next pointer of some nodes, the producer loads those values, and
+       ``OBS_RECOGNIZED`` is 278 against 304 in the model. The model's hop
+       reads of the 11 ops that the RTL no longer predicts, and one hop read
+       whose line a prefetch had requested, call for 12 counted endings
+       against none counted. Both tests are kept out of the verdict.
+   * - Ops select observations before their stamp
+     - The RTL ranks every observation of the producer, whatever its
+       stamp, takes the four newest and only then tests the stamp, so an
+       observation of the entry's instance behind four newer ones (three
+       with the op's own self-observation) is purged and counted as older.
+       ``ob_stamp_select`` fails: ``OBS_RECOGNIZED`` rises by 0 and
+       ``DROP_OB_PURGE`` by 5 (model 1 and 4), and with the self-observation
+       by 0 and 4 (model 1 and 3). The test is kept out of the verdict.
    * - ``colscan`` replay fell with the chase follower fix
      - In the memory-timing replay ``colscan`` covers 81.0% of demand L1
        misses (floor 80.1%) against 85.1% at the previous release, with
@@ -380,10 +394,8 @@ Verification
        a chase behind its producer, instances a run skips when K steps up).
        The rest is an aggregate over the test against the counters that no
        port ties to a chase, so one of those endings can still excuse a need
-       of another chase. ``DROP_FILTER`` is kept in the aggregate although
-       the filter is also tied per need, because without it
-       ``test-top-kernel_isort`` calls for 8 endings against 5 counted; which
-       filter drop the ties miss has not been traced. A
+       of another chase. ``DROP_FILTER`` is not in the aggregate, because
+       every filter drop that ends a chase is tied to its need. A
        run may leave as many ops unmet as its K limit less one plus every
        rise of the limit, whether or not K stepped. Consumer needs are made
        only for slots that predicted the same way for the last 16 ops,

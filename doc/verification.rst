@@ -574,14 +574,18 @@ expected stride candidates and those matched by a request, and the run-ahead
 ops and value reads matched to them.
 
 The link op follows the rules of ``link.rst``. An op sees the observations of
-older lanes of its own group and of earlier groups. It takes its
-self-observation first and then the buffer's observations of its hash, newest
-first, four at most. Every visible observation of the producer leaves the
-buffer, and those not applied count as purged. An op that misses its tag
-purges them all and its self-observation too, whether it allocates the entry
-or clears its hysteresis bit. Only one consumer without a
-slot takes a slot in one op. An unusable ``beta_i`` leaves ``Q = 0``. A slot
-taken in the op does not predict. The chain-select bit flips when an applied
+older lanes of its own group and of earlier groups. It takes the
+observations whose producer stamp equals the entry's last-value stamp, its
+self-observation first and then the buffer's, newest first, four at most, so
+newer observations of the producer never crowd out the instance it applies.
+Every visible observation of the producer leaves the buffer, and those not
+applied count as purged. An op that misses its tag purges them all and its
+self-observation too, whether it allocates the entry or clears its
+hysteresis bit. Only one consumer without a slot takes a slot in one op. A
+``beta_i`` outside the 48-bit signed range is a mismatch like any other:
+``Q`` decrements and the beta is marked unusable, so it matches nothing until
+a usable ``beta_i`` replaces it, and a slot whose best beta is unusable does
+not predict. A slot taken in the op does not predict. The chain-select bit flips when an applied
 observation of an existing slot leaves all four ``Q`` at 0.
 
 The ops of a group run before the group's observations are written to the
@@ -691,7 +695,10 @@ that the ports show:
 
 * Filtered, for a consumer prefetch only: another request of its line was
   accepted no later than 16 cycles after the L2 returned the line of its
-  word and was one of the 64 requests before that answer, or its word's
+  word and was one of the 64 requests before that answer, or no later than
+  16 cycles after the op's retire cycle when the value buffer held the line
+  of its word then (the word comes from the buffer, not with an answer), or
+  its word's
   read met an earlier value read in the filter at the op's retire cycle
   (line put in the filter window by a value read and not in the value
   buffer), so that no word came.
@@ -720,8 +727,11 @@ they call for. The needs of one op are taken together, because an allocation
 lost to a full tracker (``DROP_CHASE_FULL``) or a value read that is lost
 takes the read and every consumer prefetch of the entry with it. While none
 of the op's consumer prefetches has issued, its unmet needs call for one
-ending. Once one has issued, the entry had its word, and each other unmet
-need of the op calls for its own ending.
+ending. Once one has issued while the op's read need is met, the entry had
+its word, and each other unmet need of the op calls for its own ending. An
+op whose read need is unmet had no word from a value read, so a prefetch of
+its consumer's line came from another instance whose target shares the line,
+and its unmet needs call for one ending as before.
 
 The run-ahead ops of one producer at one stride, with no other op of the
 producer between them, form a run, and the needs are grouped per run as
@@ -734,16 +744,25 @@ limit during the run. Only the ops of a run beyond that call for endings.
 The endings called for must not exceed the sum of ``CHASE_OFFWALK`` and the
 drops that depend on timing or state and that no port ties to one chase:
 ``DROP_CHASE_FULL``, ``DROP_QUEUE_VREAD``, ``DROP_QUEUE_CHASE``,
-``DROP_STALE``, ``DROP_MISSQ``, ``DROP_FILTER``, ``DROP_TIMEOUT``,
-``DROP_TLB_STALE``, ``DROP_WITHDRAW``, ``DROP_ORT_FULL``, ``DROP_CHASE_EVT``
-and ``DROP_VBUF_FULL``. These counters do not say which chase they belong
-to, so this part of the check is an aggregate over the test.
-``DROP_FILTER`` stays in it although the filter is tied to needs above,
-because ``kernel_isort`` leaves more endings than the other counters
-explain without it (``known_issues.rst``). ``DROP_L2_ERR`` and
-``DROP_DISABLED`` are not in it: an error answer is tied to the needs of
-its line and word, and to the later hop needs of a producer whose walk it
-hit, and the model knows which links are disabled.
+``DROP_STALE``, ``DROP_MISSQ``, ``DROP_TIMEOUT``, ``DROP_TLB_STALE``,
+``DROP_WITHDRAW``, ``DROP_ORT_FULL``, ``DROP_CHASE_EVT`` and
+``DROP_VBUF_FULL``. These counters do not say which chase they belong to, so
+this part of the check is an aggregate over the test. No counter in it is
+also tied to single needs. ``DROP_FILTER``, ``DROP_L2_ERR`` and
+``DROP_DISABLED`` are not in it. A filter drop that ends a chase is tied to
+its need: a read need whose line a value read holds in the filter window is
+met, a consumer need is filtered when another request of its line came
+first or its word's read met such a value read, and a hop chase cut at the
+filter excuses the needs after the cut (below). A value read that meets only
+a prefetch of its line issues (``interface.rst``), so such a drop excuses
+nothing. An error answer is tied to the needs of its line and word, and to
+the later hop needs of a producer whose walk it hit, and the model knows
+which links are disabled.
+
+The ``RESULT`` line of the check also gives how many of the endings called
+for belong to ops whose unmet read had its line requested by a prefetch
+within the lookback or the need's window. It shows a value read lost to a
+prefetch of its line in the filter, and it excuses nothing.
 
 A filter drop on an earlier value read of the node's line, or an error
 answer, ends a hop chase before the reads of the nodes after it. A hop read
@@ -798,159 +817,121 @@ be stronger without fixing what the specification leaves free: a chase that
 runs ahead and one restarted behind its producer, and a read that is sent and
 one that is served from the value buffer, meet the same needs.
 
-Read needs against prefetches in the filter
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Completeness figures
+~~~~~~~~~~~~~~~~~~~~
 
-The table gives the unmet hop and run-ahead read needs and the result of
-each test that makes read needs, on the RTL of ``b3ae6a4`` with seed 7.
-Before is the testbench of ``b3ae6a4``, under which a read need whose line
-was in the filter window at its op was met, and after is the testbench of
-``cf5ff7d``. Both ran the command of ``make test-top-<name>`` or
-``make test-timing-<trace>``. A test that makes no need of a kind shows
-none. The other tests were not run with the new rule. ``trace_rand_values``
-failed on that RTL, and ``runahead_stride_line``, which is new, fails with 32
-of its 580 run-ahead read needs unmet (``known_issues.rst``). With the chase
-followers that resend their reads (``chase.rst``), merged afterward,
-``trace_rand_values`` leaves 2,643 run-ahead read needs unmet and passes,
-because the counters in aggregate cover them (``make test-top`` of
-``1487fc7`` and of this release).
+The table gives, for each test whose needs leave endings to count, the
+counted endings that its unmet needs call for, the endings counted in the
+aggregate, how many of the endings called for belong to ops whose read had
+its line requested by a prefetch, and whether the check passes. The figures are of
+``make test-top-<name>`` and ``make test-timing-<trace>`` on the RTL of
+``a4cd4c6``, seed 7, which drops a value read after a prefetch of its line
+(``known_issues.rst``). ``list_walk``, ``list_switch`` and
+``trace_supervisor`` leave no need unmet. ``list_payload`` also fails on
+``OBS_RECOGNIZED``, and ``runahead_stride_line`` passes this check and fails
+its own (``known_issues.rst``). The kernel tests were not run, because their traces need
+the RISC-V compiler and ``qemu-riscv64``, which the build machine of these
+runs lacked.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 30 18 16 20 16
 
    * - Test
-     - Unmet hop reads, before / after
-     - Unmet run-ahead reads, before / after
-     - Result, before / after
-   * - ``list_walk``
-     - 0 / 0
-     - none / none
-     - pass / pass
-   * - ``list_payload``
-     - 0 / 1
-     - none / none
-     - pass / pass
+     - Endings called for
+     - Counted
+     - Of them on reads after a prefetch
+     - Check
    * - ``chase_timeout``
-     - 35 / 35
-     - 459 / 467
-     - fail / fail
+     - 475
+     - 538
+     - 8
+     - pass
+   * - ``drop_chase_evt``
+     - 543
+     - 805
+     - 0
+     - pass
+   * - ``list_payload``
+     - 12
+     - 0
+     - 1
+     - fail
    * - ``stride_change``
-     - none / none
-     - 0 / 2
-     - pass / pass
-   * - ``kernel_spmv``
-     - none / none
-     - 23 / 30
-     - pass / pass
-   * - ``kernel_spmv8``
-     - none / none
-     - 24 / 56
-     - pass / pass
-   * - ``kernel_colscan``
-     - none / none
-     - 14 / 14
-     - pass / pass
-   * - ``kernel_isort``
-     - none / none
-     - 0 / 62
-     - pass / pass
-   * - ``kernel_list``
-     - 0 / 0
-     - none / none
-     - pass / pass
-   * - ``kernel_hash``
-     - 0 / 0
-     - none / none
-     - pass / pass
-   * - ``kernel_tree``
-     - 0 / 69
-     - none / none
-     - pass / pass
+     - 2
+     - 0
+     - 2
+     - fail
+   * - ``runahead_stride_line``
+     - 0
+     - 0
+     - 0
+     - pass
+   * - ``runahead_shared_line``
+     - 2,966
+     - 0
+     - 2,966
+     - fail
+   * - ``runahead_split_line``
+     - 18
+     - 42
+     - 4
+     - pass
    * - ``trace_rand_values``
-     - none / none
-     - 24 / 4,535
-     - pass / fail
+     - 2,251
+     - 394
+     - 2,251
+     - fail
    * - ``trace_null_lists``
-     - 0 / 0
-     - 14 / 14
-     - pass / pass
+     - 131
+     - 4,046
+     - 0
+     - pass
    * - ``trace_cyclic_lists``
-     - 1,473 / 1,473
-     - none / none
-     - pass / pass
+     - 1,473
+     - 3,126
+     - 0
+     - pass
    * - ``trace_noncanonical``
-     - 470 / 470
-     - none / none
-     - pass / pass
+     - 470
+     - 909
+     - 0
+     - pass
    * - ``trace_index_wrap``
-     - none / none
-     - 8 / 32
-     - pass / pass
-   * - ``trace_supervisor``
-     - 0 / 0
-     - none / none
-     - pass / pass
-   * - ``timing_spmv``
-     - none / none
-     - 25 / 30
-     - pass / pass
-   * - ``timing_spmv8``
-     - none / none
-     - 8 / 24
-     - pass / pass
-   * - ``timing_colscan``
-     - none / none
-     - 14 / 14
-     - pass / pass
-   * - ``timing_spmv8_rows``
-     - none / none
-     - 11 / 27
-     - pass / pass
-   * - ``timing_list``
-     - 14 / 14
-     - none / none
-     - pass / pass
-   * - ``timing_tree``
-     - 2 / 139
-     - none / none
-     - pass / pass
-   * - ``timing_hash``
-     - 0 / 0
-     - none / none
-     - pass / pass
-   * - ``timing_isort``
-     - none / none
-     - 2 / 62
-     - pass / pass
-   * - ``timing_stride``
-     - none / none
-     - none / none
-     - pass / pass
-   * - ``timing_cyclic_lists``
-     - 16 / 16
-     - none / none
-     - pass / pass
-   * - ``timing_null_lists``
-     - 3 / 3
-     - 330 / 330
-     - pass / pass
+     - 19
+     - 473
+     - 9
+     - pass
    * - ``timing_rand_values``
-     - none / none
-     - 16 / 5,503
-     - fail / fail
-   * - ``timing_index_wrap``
-     - none / none
-     - 0 / 24
-     - pass / pass
+     - 4,549
+     - 126
+     - 4,546
+     - fail
+   * - ``timing_null_lists``
+     - 820
+     - 3,266
+     - 0
+     - pass
+   * - ``timing_cyclic_lists``
+     - 16
+     - 4,284
+     - 0
+     - pass
    * - ``timing_noncanonical``
-     - 1 / 1
-     - none / none
-     - pass / pass
+     - 1
+     - 478
+     - 0
+     - pass
+   * - ``timing_index_wrap``
+     - 4
+     - 39
+     - 4
+     - pass
    * - ``timing_supervisor``
-     - 15 / 15
-     - none / none
-     - pass / pass
+     - 15
+     - 2,126
+     - 0
+     - pass
 
 Unlimited model
 ---------------
@@ -1039,9 +1020,10 @@ sized buffer does. Both run the sized model's own op and buffer writes
 (``link_step``, ``link_train`` and ``ob_insert``), with the buffer size and
 the limit per instance as parameters, and neither sends chain-select flips
 back. After every op the observations the op applied (by identity) and the
-op's entry are compared, and at the end the whole table. An observation is applied only when it is among the four newest
-of its producer's hash, so at most three newer ones of its own instance
-exist and the limit never removes it. The kernel tests turn the check on and
+op's entry are compared, and at the end the whole table. An op applies
+only observations of one instance, at most four and the newest first, and
+the limit keeps the four newest of every instance, so it never removes an
+observation that an op applies. The kernel tests turn the check on and
 fail on any difference, and ``MPF_MODEL_OB_CHECK`` turns it on for any test.
 
 .. list-table:: Unbounded buffer with and without the limit (``make test-top-kernel_<name>``)
@@ -1126,6 +1108,9 @@ Every request transferred on ``m_l2_req`` must satisfy all of:
   with the previous context accepted only up to two cycles after a switch,
 * its line was not requested among the previous 64 requests, counting two
   withdrawn entries for each switch or flush,
+* by kind, a prefetch's line was not requested among those requests, and a
+  value read's line was not value-read among them (``tb_chase_check.svh``,
+  the rule of ``interface.rst``, Filter and output queue),
 * a value read tag is not in use by a read the L2 has not answered,
 * it did not transfer after the first edge at which ``s_ctx_xlat_en`` is
   low, nor up to the second edge after it is high again (``interface.rst``,
@@ -1442,6 +1427,29 @@ Tests
        misses its tag with a self-observation (at least 20 in the model)
        clears the hysteresis bit or allocates, and ``DROP_OB_PURGE`` and
        ``LINKS_ALLOCATED`` equal the model.
+   * - ``beta_out_of_range``
+     - A producer with values stepping by 4 KiB and a consumer at the value
+       plus 16, in retire groups of their own 12 cycles apart, trained to
+       ``Q = 3`` over 20 instances, then one producer value of
+       ``0xf1bbcdcba182093d`` so that the next observation's ``beta_i`` is
+       out of range for every alpha. The consumer's register also carries an
+       older load's chain, so that a chain-select flip would pair its later
+       observations with that load. The model's ``Q`` of alpha 1 after the
+       ops from the out-of-range value on is 3, 2, 1, 2 with the beta
+       unusable after the second and 16 after the third, and the model sends
+       no flip. ``OBS_RECOGNIZED`` equals the hand count of 22, and the
+       prefetches to the L1 are exactly those of the ops that the hand count
+       has predicting (5 to 19 and from 24 on).
+   * - ``ob_stamp_select``
+     - A producer and its consumer trained over eight instances, one more
+       instance whose op runs, then four instances of the producer as the
+       third user load of their groups (records dropped) each followed by its
+       consumer, then the producer alone. Its op applies the observation of
+       the instance its entry last saw and purges the four newer ones:
+       ``OBS_RECOGNIZED`` rises by 1 and ``DROP_OB_PURGE`` by 4, in the model
+       (hand count) and at the counters. A second producer does the same with
+       three newer instances and its op's own self-observation of the older
+       instance, so ``DROP_OB_PURGE`` rises by 3.
    * - ``stride_short``
      - Loads at strides of +8, -8 and +24 bytes over 240 records each with
        ``D = 4``. The model's per-PC candidates equal the hand count of one
@@ -1519,6 +1527,20 @@ Tests
        prefetches issued on run-ahead words (prefetches to the L2 with a
        link ``pf_id``), the stride prefetches, the value reads and
        ``DROP_FILTER``.
+   * - ``runahead_shared_line``
+     - 3,000 iterations of one retire group of ``ld x9, 8(x12)`` (Q),
+       ``ld x5, 0(x10)`` (P, a random index below 16,384), ``slli`` and
+       ``add``, then the consumer ``ld x7, 0(x6)`` of ``B[index]`` in the
+       next cycle and 3 to 8 idle cycles, with x10 and x12 stepping through
+       one array of 16-byte records, P at +0 and Q at +8. Stride, direct and
+       run-ahead are on with a K limit of 16 and ``D`` of 4. Q's stride
+       prefetches request the lines that P's run-ahead reads need first. At
+       least 1,900 of the last 1,999 consumer lines must be requested within
+       the 512 cycles before their consumer retires, and no line may repeat
+       within the filter window by kind.
+   * - ``runahead_split_line``
+     - The loop of ``runahead_shared_line`` with Q walking an array of its
+       own, the control of that test, with the same coverage bound.
    * - ``timing_*``
      - Every kernel and synthetic trace in the memory-timing replay, under
        the scoreboard and the chase needs, with its ``MEASURE timing`` line.
@@ -1586,8 +1608,9 @@ listed.
      - ``drop_ob_expire``, ``ob_switch_loss``
      - Equal to the model, also for stale observations lost at a switch
    * - ``DROP_OB_PURGE``
-     - ``drop_ob_expire``, ``four_loads``, ``self_obs_tag_miss``
-     - Equal to the model
+     - ``drop_ob_expire``, ``four_loads``, ``self_obs_tag_miss``,
+       ``ob_stamp_select``
+     - Equal to the model, and to the hand count in ``ob_stamp_select``
    * - ``DROP_LINK_QUEUE``
      - ``drop_link_queue``
      - Missing candidates equal the counted drops plus two per lost op
