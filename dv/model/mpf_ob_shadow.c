@@ -5,8 +5,8 @@
 
 // Two link tables trained from the sized model's records with the model's own op, both with an
 // unbounded observation buffer. The second also keeps at most four observations of one
-// producer instance. Since an op applies at most four, the newest first, the two must train
-// the same tables.
+// producer instance. Since an op applies at most four observations of one instance, the
+// newest first, the two must train the same tables.
 
 #define SHADOW_INSTANCE_MAX 4
 
