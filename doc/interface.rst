@@ -691,7 +691,8 @@ candidate and increments exactly one counter.
        output queue.
      - ``DROP_TLB_STALE``
    * - 11
-     - The physical line is not in the 64-entry recent-line filter.
+     - The physical line is not in the 64-entry recent-line filter, or, for
+       a value read, is there only as a prefetch (`Filter and output queue`_).
      - ``DROP_FILTER``
    * - 12
      - A value read that needs the L2 finds a free read-table entry (16).

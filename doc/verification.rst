@@ -1132,8 +1132,8 @@ Every request transferred on ``m_l2_req`` must satisfy all of:
   model's ``mpf_model_min_epoch``),
 * within the previous 64 requests, counting two withdrawn entries for each
   switch or flush, a prefetch's line was not requested and a value read's
-  line was not value-read (``tb_chase_check.svh``, the rule of
-  ``interface.rst``, Filter and output queue),
+  line was not value-read (the rule of ``interface.rst``, Filter and output
+  queue),
 * a value read tag is not in use by a read the L2 has not answered,
 * it did not transfer after the first edge at which ``s_ctx_xlat_en`` is
   low, nor up to the second edge after it is high again (``interface.rst``,

@@ -269,35 +269,7 @@ function automatic void need_error_answer(longint line);
   vread_open.delete(line);
 endfunction
 
-// Kind of each request in the filter window. The scoreboard's filter_history holds the window
-// as the RTL sees it, with a placeholder for each entry withdrawn at an event, and its real
-// entries are the last requests here in the same order. While a line is in the window it is
-// prefetched at most once and value-read at most once, and a prefetch never follows a value
-// read of it.
-bit filter_kind_read[$];
-longint filter_kind_repeats = 0;
-
-function automatic void filter_kind_check(bit read, longint line);
-  int back = filter_kind_read.size() - 1;
-  for (int i = filter_history.size() - 2; i >= 0 && back >= 0; i--) begin
-    if (filter_history[i] < 0) continue;
-    if (filter_history[i] == line && (!read || filter_kind_read[back])) begin
-      filter_kind_repeats++;
-      fail($sformatf(
-           "%s of line 0x%0h after a %s of it within the filter window",
-           read ? "value read" : "prefetch",
-           line,
-           filter_kind_read[back] ? "value read" : "prefetch"
-           ));
-    end
-    back--;
-  end
-  filter_kind_read.push_back(read);
-  while (filter_kind_read.size() > FilterWindow) void'(filter_kind_read.pop_front());
-endfunction
-
 function automatic void need_request(bit [1:0] req_type, bit [49:0] line, bit [11:0] pf_id);
-  filter_kind_check(req_type == `MPF_REQ_VREAD, longint'(line));
   line_note(LineRequested, longint'(line));
   line_note(LineRequestIndex, longint'(line), ++requests_seen);
   if (req_type == `MPF_REQ_VREAD) begin

@@ -13,6 +13,8 @@ longint issued_after_switch = 0;
 longint withdrawals = 0;
 longint walks_seen = 0;
 longint filter_history[$];
+bit filter_read_history[$];
+longint filter_kind_repeats = 0;
 longint ctx_events = 0;
 
 bit walk_live[2];
@@ -40,6 +42,7 @@ function automatic void sb_reset();
   withdrawals = 0;
   walks_seen = 0;
   filter_history.delete();
+  filter_read_history.delete();
   walk_live = '{default: 0};
   fb_l1_sent = 0;
   fb_l2_sent = 0;
@@ -55,10 +58,18 @@ function automatic void sb_reset();
   need_abandon(1'b1);
 endfunction
 
+function automatic void filter_push(longint line, bit read);
+  filter_history.push_back(line);
+  filter_read_history.push_back(read);
+  while (filter_history.size() > FilterWindow) begin
+    void'(filter_history.pop_front());
+    void'(filter_read_history.pop_front());
+  end
+endfunction
+
 function automatic void sb_context_event();
   // withdrawn entries entered the filter without issuing, so the window shrinks
-  repeat (`MPF_OUTQ_DEPTH) filter_history.push_back(-1);
-  while (filter_history.size() > FilterWindow) void'(filter_history.pop_front());
+  repeat (`MPF_OUTQ_DEPTH) filter_push(-1, 1'b0);
   walk_live = '{default: 0};
   if (switch_cycle == cycle) switches++;
   if (flush_cycle == cycle) flushes++;
@@ -154,12 +165,22 @@ function automatic void sb_l2_request(bit [1:0] req_type, bit [49:0] line, bit [
          asid_used
          ));
 
-  // no line twice in the filter window
-  foreach (filter_history[i])
-  if (filter_history[i] == longint'(line))
-    fail($sformatf("line 0x%0h repeated within %0d requests", line, filter_history.size() - i));
-  filter_history.push_back(longint'(line));
-  while (filter_history.size() > FilterWindow) void'(filter_history.pop_front());
+  // within the filter window a line is prefetched at most once and value-read at most once,
+  // and a prefetch never follows a value read of it
+  foreach (filter_history[i]) begin
+    if (filter_history[i] == longint'(line) && (req_type != `MPF_REQ_VREAD || filter_read_history[i]))
+    begin
+      filter_kind_repeats++;
+      fail($sformatf(
+           "%s of line 0x%0h after a %s of it within %0d requests",
+           req_type == `MPF_REQ_VREAD ? "value read" : "prefetch",
+           line,
+           filter_read_history[i] ? "value read" : "prefetch",
+           filter_history.size() - i
+           ));
+    end
+  end
+  filter_push(longint'(line), req_type == `MPF_REQ_VREAD);
 
   // the L2 model checks that a read tag is not in use
   if (req_type == `MPF_REQ_VREAD) vread_lines.push_back(longint'(va_line));
