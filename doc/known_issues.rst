@@ -125,63 +125,6 @@ Design
        targets take the value reads away has not been traced. The test
        stays in the suite and is kept out of the verdict
        (``TIMING_KNOWN_FAIL``).
-   * - Value reads dropped at the filter after a prefetch of their line
-     - The RTL drops a value read whose line a prefetch put in the
-       recent-line filter (``DROP_FILTER``), and its chain ends.
-       ``interface.rst`` (Filter and output queue) issues such a read and
-       drops it only after a value read of its line. A probe build (scratch
-       copy, not kept) found every value read dropped on ``rand_values`` on
-       a line that a stride prefetch had requested about 49 cycles earlier.
-       Each 16-byte element there is loaded at ``+0`` and ``+8``, so two load
-       PCs walk the same lines. The tests below fail on it and are kept out
-       of the verdict (``TOP_KNOWN_FAIL``, ``TIMING_KNOWN_FAIL``). Their
-       figures are of ``make test-top-<name>`` and ``make test-timing-<trace>``
-       on the RTL of ``a4cd4c6``, seed 7.
-   * - ``runahead_shared_line`` fails
-     - 0 of the last 1,999 consumer lines are requested within 512 cycles
-       before their consumer retires (at least 1,900 asked), with 4 value
-       reads and 2,995 ``DROP_FILTER``, and 2,966 chase endings are called
-       for against none counted, all on reads whose line a prefetch had
-       requested. The control ``runahead_split_line`` passes with 1,956 of
-       1,999 and 751 value reads.
-   * - ``runahead_stride_line`` fails
-     - 32 of 580 run-ahead read needs and 18 of 516 run-ahead consumer needs
-       are unmet, 8 reads per walk on the line that the walk's stride
-       prefetches reached before its link predicted. The unmet ops fit in
-       the instances that K steps may skip, so the completeness check passes
-       and the test's own check that every need is met fails.
-   * - ``trace_rand_values`` fails the chase needs
-     - 2,251 counted endings are called for and 394 are counted, and all
-       2,251 belong to reads whose line a prefetch had requested.
-   * - ``stride_change`` fails the chase needs
-     - 2 counted endings are called for and none is counted. Both are
-       run-ahead reads whose line a prefetch had requested.
-   * - ``timing_rand_values`` chase needs
-     - 4,549 counted endings are called for and 126 are counted, and 4,546
-       of them belong to reads whose line a prefetch had requested. The test
-       is also below its floors (above), a separate failure.
-   * - Unusable ``beta_i`` clears ``Q``
-     - The RTL sets every ``Q`` of a slot to 0 on an observation whose
-       ``beta_i`` is out of the 48-bit range, and sends a chain-select flip.
-       ``interface.rst`` (Link table) decrements ``Q`` and keeps the slot.
-       ``beta_out_of_range`` fails: ``OBS_RECOGNIZED`` is 16 against 22 (hand
-       count and model), because the flip pairs the consumer's later
-       observations with the older load on its other chain, and the
-       prefetches to the L1 of ops 24 to 29 are missing. ``list_payload``
-       fails on the same cause: its payload writes at ``+64`` overwrite the
-       next pointer of some nodes, the producer loads those values, and
-       ``OBS_RECOGNIZED`` is 278 against 304 in the model. The model's hop
-       reads of the 11 ops that the RTL no longer predicts, and one hop read
-       whose line a prefetch had requested, call for 12 counted endings
-       against none counted. Both tests are kept out of the verdict.
-   * - Ops select observations before their stamp
-     - The RTL ranks every observation of the producer, whatever its
-       stamp, takes the four newest and only then tests the stamp, so an
-       observation of the entry's instance behind four newer ones (three
-       with the op's own self-observation) is purged and counted as older.
-       ``ob_stamp_select`` fails: ``OBS_RECOGNIZED`` rises by 0 and
-       ``DROP_OB_PURGE`` by 5 (model 1 and 4), and with the self-observation
-       by 0 and 4 (model 1 and 3). The test is kept out of the verdict.
    * - ``colscan`` replay fell with the chase follower fix
      - In the memory-timing replay ``colscan`` covers 81.0% of demand L1
        misses (floor 80.1%) against 85.1% at the previous release, with
@@ -250,8 +193,9 @@ Design
        third, 16 MiB apart, share a hash.
    * - Filter kept across a context switch
      - The first value read of a new context to a line the old context
-       requested within the filter window is dropped as a duplicate and
-       ends its chain.
+       value-read within the filter window is dropped as a duplicate and
+       ends its chain, and a prefetch of a line the old context requested
+       in the window is dropped.
    * - Hop chase behind a fast producer
      - A producer whose ops come faster than its value reads return passes
        its chase, which is then ended with ``CHASE_OFFWALK`` and restarted
@@ -403,6 +347,12 @@ Verification
        chase older than that whose slots differ would leave needs unmet, and
        slots that retrain often make few needs (9 in ``list_payload``). The K step check is made only on runs at a K limit of
        8 or more with at least 8 line-crossing ops after a late one.
+   * - Payload writes of ``list_payload`` overlap next pointers
+     - The test writes payload words at ``+64`` of each node, which
+       overwrites the next pointer of some nodes, so the producer loads
+       out-of-range values and the links see mismatches the test did not
+       plan. The RTL and the model agree on them, and the test passes, but
+       it exercises fewer hop chases than its design intends. Not changed.
    * - Observation buffer timing in the model
      - The model runs every link op in its own retire group, before the
        group's observations are written. An op that waits in a bank queue

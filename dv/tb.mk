@@ -35,8 +35,7 @@ TOP_CTX := switch_head switch_walk switch_answers acc_many_links reset_walk_rese
 TOP_TESTS += $(TOP_CTX)
 
 # failing tests listed in doc/known_issues.rst, run and reported but kept out of the verdict
-TOP_KNOWN_FAIL := runahead_stride_line runahead_shared_line trace_rand_values stride_change list_payload \
-	beta_out_of_range ob_stamp_select
+TOP_KNOWN_FAIL :=
 TIMING_KNOWN_FAIL := timing_rand_values
 
 TB_VFLAGS := --binary --timing --assert -j $(NPROC) --x-initial unique --x-assign unique \

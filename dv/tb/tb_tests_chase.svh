@@ -234,10 +234,14 @@ task automatic test_runahead_stride_line();
       consumer_met, consumer_prefetches, issued[`MPF_REQ_PF_L2] - consumer_prefetches,
       issued[`MPF_REQ_VREAD], counter_value[`MPF_CNT_DROP_FILTER]);
 
-  // the scoreboard fails any line requested twice within the filter window
+  // the scoreboard fails a repeat within the filter window by its kind
   expect_ge("run-ahead read needs", need_total[NeedRunaheadRead], StrideLineMinNeeds);
   expect_eq("run-ahead read needs met by a value read", read_met, need_total[NeedRunaheadRead]);
-  expect_eq("run-ahead consumer needs met", consumer_met, need_total[NeedRunaheadConsumer]);
+  // a consumer need may also end with its read dropped as a value read of a line still in
+  // the filter window (tied to DROP_FILTER), or be an instance skipped when K steps up
+  expect_eq("run-ahead consumer needs met, filtered or skipped in a K step",
+            consumer_met + need_filtered[NeedRunaheadConsumer] + run_skips_used,
+            need_total[NeedRunaheadConsumer]);
 endtask
 
 // run-ahead on records whose line another stride stream reaches first: Q loads +8 of the
