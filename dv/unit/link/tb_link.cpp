@@ -619,6 +619,69 @@ static int test_stamp_select(Bench &bench) {
   return c.fails;
 }
 
+// An op of a self-link producer applies its self-observation and three buffered observations, so
+// the oldest consumer is the fourth observation applied. It must keep training its own slot.
+static int test_self_and_three(Bench &bench) {
+  Check c{"self-observation applied with three buffered ones"};
+  Config cfg = base_config();
+  bench.reset(cfg);
+  Model m;
+  m.cfg = cfg;
+  Program p;
+  const uint16_t cons[3] = {C, D, 0x2cd4};
+  auto v = [](int i) { return uint64_t(0x300000 + 0x1000 * i); };
+  auto cons_va = [&](int i, int k) { return v(i) + 0x100 * (k + 1); };
+  const uint64_t self_beta = 0x8;
+  const int self_from = 8;
+  const int last = 16;
+  uint16_t prev = 0;
+
+  // three consumers fill three slots and train before the producer's records carry
+  // self-observations, which take the fourth slot, and the first consumer retires first
+  for (int i = 0; i <= last; i++) {
+    Record r;
+    r.hash = Q;
+    r.va = (i == 0) ? 0x9000 : v(i - 1) + self_beta;
+    r.value = v(i);
+    r.stamp = p.next_stamp();
+    r.obs_valid = i >= self_from;
+    r.obs_hash = Q;
+    r.obs_stamp = prev;
+    prev = r.stamp;
+    p.add(r);
+    p.cycle();
+    if (i < last)
+      for (int k = 0; k < 3; k++) p.consumer(cons[k], cons_va(i, k), Q, r.stamp);
+    p.gap(2);
+  }
+  feed(m, p);
+  bench.run(p);
+  compare(c, bench, m);
+
+  // the premise, from the reference: all four consumers sit in their own slots at Q 3
+  const Entry &e = m.entry[Q & 511];
+  uint16_t want[4] = {Q, cons[0], cons[1], cons[2]};
+  for (int w = 0; w < 4; w++) {
+    bool held = false;
+    for (int s = 0; s < kSlots; s++)
+      if (e.slot[s].valid && e.slot[s].hash == want[w] && e.slot[s].q[0] == 3) held = true;
+    c.expect(held, "reference slot missing or untrained", w, want[w]);
+  }
+
+  // once the self slot reaches Q 2, every op predicts all four consumers
+  for (int i = self_from + 3; i <= last; i++) {
+    uint64_t next[4] = {v(i) + self_beta, cons_va(i, 0), cons_va(i, 1), cons_va(i, 2)};
+    for (int w = 0; w < 4; w++) {
+      int exp = 0, got = 0;
+      for (auto &x : m.out[1].cand) exp += x.va == next[w];
+      for (auto &x : bench.got[1].cand) got += x.va == next[w];
+      c.expect(exp == 1, "reference prediction missing", i, w);
+      c.expect(got == exp, "prediction of a consumer", i, w);
+    }
+  }
+  return c.fails;
+}
+
 static int test_line_merge(Bench &bench) {
   Check c{"line merge of direct candidates"};
   Config cfg = base_config();
@@ -1528,6 +1591,7 @@ int main(int argc, char **argv) {
   std::vector<Test> tests = {
       {"stamp_pairing", test_pairing},   {"beta48", test_beta48},
       {"beta_range", test_beta_range},   {"stamp_select", test_stamp_select},
+      {"self_and_three", test_self_and_three},
       {"back_to_back", test_back_to_back}, {"line_merge", test_line_merge},
       {"slot_replace", test_slot_replace}, {"slot_keep", test_slot_keep},
       {"self_loop", test_self_loop},
