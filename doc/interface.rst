@@ -23,9 +23,9 @@ The block has one clock, ``clk``, which is the core clock (400 MHz target).
 APB slave, so a reset of the clock domain is a reset of the block. It can be
 asserted alone, while the L2 and the L2 TLB go on running. ``rst_por_n`` is
 the power-on reset. It must be low in every cycle in which ``rst_n`` is low
-at power-on, and it may be low only while the L2 and the L2 TLB hold no
-request of the block. Both resets are synchronous and active low.
-``rst_por_n`` low while ``rst_n`` is high clears only the reservations below.
+at power-on, it may be low only in cycles in which ``rst_n`` is low too, and
+only while the L2 and the L2 TLB hold no request of the block. Both resets
+are synchronous and active low.
 
 A reset by ``rst_n`` alone keeps one piece of state: the walk slots and
 read-table entries whose request the L2 TLB or the L2 accepted and has not
@@ -511,7 +511,9 @@ own self-observation first when it is one of them and then the newest, and at
 most one new consumer takes a slot per op. On a tag match every pending
 observation of the producer that is not applied is purged, and an op whose
 tag misses, allocating or not, purges every pending observation of its
-producer. The beta value ``-2^47`` marks an unusable beta.
+producer. The beta value ``-2^47`` marks an unusable beta, so a ``beta_i``
+of exactly ``-2^47`` is unusable too. An unusable beta never matches and
+never predicts.
 A chain-select flip is sent on every mismatch that leaves all ``Q`` of a
 slot at 0. Each bank queues up to 8 flips toward the dependence table, one
 leaving per cycle, and a flip that finds the queue full is lost and counted
@@ -571,7 +573,7 @@ when ``CTRL.RUNAHEAD_EN`` is set: a chase entry reads the producer's value
 prefetch to the L2. ``K`` starts at 1 and increments, up to the K limit, when
 a producer instance retires while its own run-ahead read of that line is still
 waiting (the prefetch was late) or when a run-ahead read is dropped as a
-duplicate of a line already requested.
+duplicate of a line already value-read within the filter window.
 
 A run-ahead entry reads one value and ends, so it never carries a stride
 forward. When a stride-confident producer changes its stride or its base,
@@ -634,7 +636,7 @@ word when it is ended by an op or by its age finishes that step first, at
 most a few cycles later, and sends no further read.
 
 A value read that is dropped, answered with an error, or found in the filter
-ends its chain. This ends a null-terminated list at the null page and stops a
+as a value read ends its chain. This ends a null-terminated list at the null page and stops a
 cyclic list at the filter. A chase entry whose read has no answer within
 ``CHASE_TIMEOUT`` cycles, or that stays parked that long, is freed
 (``DROP_TIMEOUT``), and a late answer to it is discarded. A chase that ends
@@ -707,7 +709,8 @@ and ASID, or that belongs to an older TLB or context generation, is discarded
 (``DROP_TLB_UNMATCHED``). The L2 TLB must answer every walk it accepts,
 because a walk slot is reused only after its answer. A slot reserved across a
 reset by ``rst_n`` alone counts as outstanding, and a miss to its page waits
-for its answer before it sends a walk of its own. The ASID may change only
+for its answer before it sends a walk of its own (the page is compared by VPN
+only). The ASID may change only
 together with a context switch, since the micro-TLB holds translations of one
 ASID.
 
@@ -770,7 +773,10 @@ queue is withdrawn without a transfer by a context switch, a TLB flush or
 translation being turned off. The head can still transfer in the cycle of a
 context switch, but not in the cycle in which ``mpf_req`` sees a TLB flush or
 translation turned off. No request enters the output queue in the cycle of a
-context switch. ``DROP_WITHDRAW`` counts requests withdrawn by a
+context switch. Requests withdrawn from the output queue keep their filter
+entries, so the filter window counts them. When ``mpf_req`` sees a TLB flush
+or translation turned off in the cycle of a switch, the head does not
+transfer and the queued requests are counted once, as ``DROP_WITHDRAW``. ``DROP_WITHDRAW`` counts requests withdrawn by a
 context switch or by translation turned off, and ``DROP_TLB_STALE`` those
 withdrawn by a TLB flush.
 
@@ -816,7 +822,8 @@ window is open and two epoch ends (below) have passed since it was taken, its
 link last issued, or its window last started, whichever is latest. An epoch
 end in the cycle of such an event does not count. An entry in its settle
 time or disabled is never taken, so every link that gets an entry reaches
-its verdict while it keeps issuing. When no entry can be taken, the issue is
+its verdict while it keeps issuing. The epoch end that an issue causes counts
+only after that issue's entry choice. When no entry can be taken, the issue is
 not tracked.
 
 Global issued and useful counts run over epochs of 512 prefetch issues of
@@ -913,7 +920,8 @@ Order and outcome where requests meet
        applying them one after the other.
    * - Candidates for one line from several sources
      - Resolved by the filter in arbitration order (value read, chase,
-       direct, stride). The first issues.
+       direct, stride). The first issues, and a value read that follows a
+       prefetch of the line issues too.
    * - Value read meets a prefetch of its line in the filter
      - The value read is issued and enters the filter as a value read. A
        later value read of the line within the window is served from the

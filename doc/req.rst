@@ -239,7 +239,8 @@ issued and not valid is reserved. It is never allocated, so its tag is not
 used again while the L2 holds the read, and its answer, matched on tag and
 line, is counted as ``DROP_RSP_UNMATCHED`` and frees it. Until then fewer
 than 16 value reads can be outstanding. ``rst_por_n`` must be low with
-``rst_n`` at power-on, because the issued flags start unknown.
+``rst_n`` at power-on, because the issued flags start unknown, and is never
+low while ``rst_n`` is high.
 
 Context switch, TLB flush and translation off
 ---------------------------------------------
