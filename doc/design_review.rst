@@ -9,7 +9,10 @@ cases marked R3, and a review of the link ops that drain across a context
 switch the cases marked R4. A review of the limit of four observations per
 producer instance added the cases marked R5, and a review of the
 observation purge at a tag miss, the chain tracker's followers and the
-producer's stride stream under run-ahead the cases marked R6. Each row gives the failing case,
+producer's stride stream under run-ahead the cases marked R6. A review of
+the context switch at the ports in its own cycle, the filter kinds, the
+reservations across a reset of the block alone, the accuracy monitor's entry
+choice and the stamp selection of observations added the cases marked R7. Each row gives the failing case,
 its severity, the fix now in the specification, and the test or run that
 covers it. Tests are named by make
 target and test name (``make test-top-<name>`` runs one top-level test).
@@ -404,17 +407,87 @@ target and test name (``make test-top-<name>`` runs one top-level test).
        (``runahead_stride_line``) loses the reads of the line that the
        stride stream reached before the link predicted.
      - high
-     - Open. The filter rule stands for every request, so the value read
-       cannot pass it. Three rules were measured in scratch builds
-       (``known_issues.rst``, Run-ahead reads dropped at the filter) and
-       none is adopted: keeping the stride table's run-ahead flag against
-       off notices, which stops a producer's stride stream for good once it
-       was run ahead; dropping stride prefetches within eight lines of the
-       last four value-read lines, which slowed ``spmv8`` by 26% in the
-       replay for a reason not found; and counting a short-stride run-ahead
-       distance in lines, not measured. The cases to work through are a
-       line met by both requesters in one cycle, a context switch, a change
-       of K or D mid-stream, a line leaving the filter, a full value buffer
-       and an unrelated stride stream beside a hop chase.
-     - ``test-top-runahead_stride_line``, ``test-top-trace_rand_values``,
-       ``make test-timing-rand_values`` (known failures)
+     - The filter marks each entry as a prefetch or a value read, and a
+       value read is dropped only by a value read of its line in the window,
+       so it gets its value from the L2 after the prefetch, and no line is
+       prefetched twice or value-read twice in the window
+       (``interface.rst``, Filter and output queue).
+     - ``test-top-runahead_stride_line``, ``test-top-runahead_shared_line``,
+       ``test-top-trace_rand_values``, ``make test-timing-rand_values``,
+       ``test-unit-req`` (case ``read_after_prefetch``), proof
+       ``req_filter_narrow_line``
+   * - R7-1
+     - ``rst_por_n`` low with ``rst_n`` high in the cycle in which a value
+       read transfers clears the read's issued flag, so its answer is
+       counted unmatched, and after a switch its tag can be given to a new
+       read while the L2 still holds the old one.
+     - high
+     - ``rst_por_n`` may be low only in cycles in which ``rst_n`` is low
+       (``interface.rst``, Clock and reset), so no transfer can meet it.
+     - Requirement on the environment, no test drives ``rst_por_n`` alone.
+   * - R7-2
+     - A value read withdrawn from the output queue by a flush or a switch
+       keeps its filter entry as a value read, so the next read of its line
+       within the window is dropped as a duplicate and raises K, although
+       the line never reached the port.
+     - medium
+     - The specification counts withdrawn requests in the filter window and
+       gives the K rule as a duplicate of a line already value-read in the
+       window (``interface.rst``, Filter and output queue, Run-ahead and
+       hop chases).
+     - ``test-unit-req`` (case ``switch_cycle``)
+   * - R7-3
+     - An observation with ``beta_i`` of exactly ``-2^47`` lies inside the
+       48-bit range but equals the unusable marker, and a slot whose best
+       ``alpha`` holds the marker would predict ``V - 2^47``.
+     - medium
+     - A ``beta_i`` of ``-2^47`` is unusable, and an unusable beta never
+       matches or predicts (``interface.rst``, Link table).
+     - ``test-unit-link`` (case ``beta_range``), ``test-top-beta_out_of_range``
+   * - R7-4
+     - The 512th issue of an epoch comes from a link with no entry while an
+       entry has seen one epoch end since its link last issued. Whether the
+       entry is idle for that issue was open.
+     - medium
+     - The epoch end an issue causes counts only after that issue's entry
+       choice (``interface.rst``, Accuracy monitor).
+     - Reasoning only, no test reaches the case.
+   * - R7-5
+     - A TLB flush in cycle F and a switch in cycle F + 1 with two requests
+       queued: the rules gave both ``DROP_WITHDRAW`` and ``DROP_TLB_STALE``,
+       and the head could transfer by the switch rule while the flush held
+       it.
+     - medium
+     - The head does not transfer and the queued requests are counted once,
+       as ``DROP_WITHDRAW`` (``interface.rst``, Filter and output queue).
+     - Reasoning only, no test reaches the case.
+   * - R7-6
+     - A walk raised in the cycle before a switch would first be presented
+       in the switch cycle with the old ASID, and an L2 answer in the cycle
+       after a switch found its read not yet stale and was neither delivered
+       nor counted.
+     - high
+     - The switch takes effect at the request and walk ports in its own
+       cycle, a walk not transferred by its end is withdrawn, and every
+       answer from the next cycle on to an older read or walk is counted
+       (``interface.rst``, Context switch).
+     - ``test-top-switch_head``, ``test-top-switch_walk``,
+       ``test-top-switch_answers``, ``test-unit-xlat``, ``test-unit-req``
+   * - R7-7
+     - More links issue in turn than the accuracy monitor has entries, and
+       every issue of an untracked link replaced an open or settling entry,
+       so no window reached its verdict.
+     - high
+     - Only a free or an idle open entry is taken (``interface.rst``,
+       Accuracy monitor).
+     - ``test-top-acc_many_links``
+   * - R7-8
+     - A reset of the block alone while the L2 TLB holds a walk reused its
+       id, and the pre-reset answer was taken for the new walk.
+     - high
+     - Walk slots and read tags outstanding at the reset stay reserved until
+       their answers, which are discarded and counted, and a miss to a
+       reserved walk's page waits for it (``interface.rst``, Clock and
+       reset).
+     - ``test-top-reset_walk_reserved``, ``test-top-reset_read_reserved``,
+       ``test-unit-xlat``, ``test-unit-req``
