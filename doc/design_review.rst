@@ -443,7 +443,9 @@ target and test name (``make test-top-<name>`` runs one top-level test).
      - medium
      - A ``beta_i`` of ``-2^47`` is unusable, and an unusable beta never
        matches or predicts (``interface.rst``, Link table).
-     - ``test-unit-link`` (case ``beta_range``), ``test-top-beta_out_of_range``
+     - ``test-unit-link`` (case ``beta_range``) and
+       ``test-top-beta_out_of_range`` for a ``beta_i`` out of range. No test
+       drives a ``beta_i`` of exactly ``-2^47``.
    * - R7-4
      - The 512th issue of an epoch comes from a link with no entry while an
        entry has seen one epoch end since its link last issued. Whether the
