@@ -28,8 +28,7 @@ Sign-off
    * - Flattened synthesis does not finish
      - ``mpf_dep``, ``mpf_link``, ``mpf_req`` and ``mpf_top`` finish
        technology mapping only with the module hierarchy kept
-       (``SYNTH_HIERARCHICAL`` in ``syn/config.mk``), and ``mpf_top`` takes
-       about two hours to synthesize that way.
+       (``SYNTH_HIERARCHICAL`` in ``syn/config.mk``).
    * - Block laid out in runs
      - ``make pnr`` lays out the block in runs of at most about 50,000
        cells, six units whole and ``mpf_link`` and ``mpf_chase`` as their
@@ -46,35 +45,15 @@ Sign-off
        arrays (35,972 cells in flops at 16 entries) in the unit itself. It
        needs a layout size of its own or the flow's hierarchical build
        (``BLOCKS``), and neither is set up.
-   * - Layout runs not finished
-     - ``mpf_regs`` and ``mpf_acc`` have finished layouts and pass
-       ``make pnr-check`` (``synthesis.rst``, Layout results). ``mpf_req``
-       was started again with the port latency at the end of a session and
-       was stopped in global route at its end. ``mpf_xlat``, ``mpf_stride``,
-       ``mpf_dep`` and the runs of the link and chase submodules have not
-       been laid out, for want of time: one layout took three hours on the
-       shared machine.
-   * - Hold at the inputs of ``mpf_req`` after clock tree synthesis
-     - ``make pnr-unit UNIT=req`` stopped in clock tree synthesis. 4,987
-       endpoints had negative hold slack once the clock tree was built,
-       the worst -260.8 ps from ``s_lread_word[1]`` into
-       ``local_word_reg[1]``, and 6,497 hold buffers left -209.0 ps
-       (``s_xreq_word[0]`` into ``join_word_reg[0]``) when the flow's
-       buffer limit was reached. The launching flop was given no clock
-       latency. The layout targets now add 150 ps of clock latency to the
-       port delays of a run (``synthesis.rst``, Constraints). Laid out
-       again with it, ``mpf_req`` passed clock tree synthesis: 2,143
-       endpoints had negative hold slack, the worst -72.1 ps into
-       ``join_gen_reg[1]``, and 1,546 buffers closed them. The run was
-       stopped in global route at the end of the session, so its layout is
-       not finished.
-   * - Detailed route of ``mpf_xlat``
-     - An earlier full-size run passed global route with no overflow,
-       +29.4 ps setup and +22.6 ps hold, then was stopped in its third
-       detailed-route iteration with 901 violations. Its reports are gone
-       and no run has reached detailed route since, so the cause of those
-       violations is not known. From the ``mpf_regs`` run, port density at
-       the die edge is unlikely to be it.
+   * - Layout runs not made
+     - ``mpf_regs``, ``mpf_acc``, ``mpf_stride`` and ``mpf_xlat`` have
+       finished layouts that pass ``make pnr-check`` (``synthesis.rst``,
+       Layout results). ``mpf_req`` and ``mpf_dep`` (both near 47,000 cells
+       at the ``MPF_LAYOUT`` sizes) have not been laid out, for want of
+       time, and the submodule runs of ``mpf_link`` and ``mpf_chase`` are
+       listed there with the ones that were made. The last ``mpf_req`` run,
+       of an earlier RTL, passed clock tree synthesis with the port latency
+       and was stopped in global route.
    * - Mutant equivalence proofs
      - Only ``m14`` is proved equivalent (eqy on ``mpf_link_update``). The
        waived rows ``m24`` and ``m46`` rest on the written argument in the

@@ -10,15 +10,16 @@ producers ahead, chases self-links through lists, and sends prefetches and
 value reads to the L2 through its own micro-TLB and recent-line filter. The
 RTL is Verilog-2005 on one clock, aimed at 400 MHz on ASAP7.
 
-This is version 1.0. Every feature below is built and tested at the top
-level, and no data corruption or hang is known. It misses two sign-off
-items, each recorded in `doc/known_issues.rst`: a layout of every module
-(two of the layout runs pass), and a whole-design timing run of this
-release's RTL (the run of the previous landing's RTL has no failing path, and
-the modules changed since were timed alone). Run-ahead value reads are still
-dropped at the recent-line filter when a stride prefetch requested their
-line first, so those chains lose their consumer prefetches (known failure
-`runahead_stride_line`).
+This is version 1.1. Every feature below is built and tested at the top
+level, and no data corruption or hang is known. Against 1.0 it adds the
+power-on reset input `rst_por_n`, acts on a context switch at the request
+and walk ports in the switch's own cycle, lets a value read follow a
+prefetch of its line through the recent-line filter, keeps walk ids and read
+tags outstanding at a reset of the block alone reserved until their answers,
+and keeps accuracy-monitor entries to their verdict. It misses one sign-off
+item, recorded in `doc/known_issues.rst`: a layout of every module
+(`mpf_link`, `mpf_chase` and `mpf_top` are in no layout run, and `mpf_req`
+and `mpf_dep` have not been laid out).
 
 ```
  retire (4 lanes, valid-only)
@@ -65,10 +66,17 @@ line first, so those chains lose their consumer prefetches (known failure
   entry ends within 4,096 cycles.
 - Candidate checks for generation, enables, translation, canonical form, null
   page and line crossing, a 16-entry micro-TLB with fault entries, R, U and
-  cacheable permission, and a 64-line recent-line filter.
+  cacheable permission, and a 64-line recent-line filter that marks each line
+  as prefetched or value-read, so a run-ahead read still gets the value of a
+  line a stride prefetch requested first.
 - Context switch and TLB flush handling with context and TLB generations on
-  every item in flight.
-- Accuracy monitor that disables useless links and throttles K and D.
+  every item in flight. A switch takes effect at the request and walk ports
+  in its own cycle.
+- A reset of the block alone (`rst_n`) keeps the walk slots and read tags
+  whose requests the L2 TLB and the L2 still hold reserved until their
+  answers, which are discarded and counted. `rst_por_n` clears them at power-on.
+- Accuracy monitor that disables useless links and throttles K and D. A
+  tracked link keeps its entry until its verdict.
 - APB4 registers, a C register header (`sw/mpf_regs.h`) and counters for
   every drop reason.
 
