@@ -793,14 +793,12 @@ The figures of a unit that was laid out are those printed by
 ``make pnr-check``, with slacks in picoseconds at 2500 ps and parasitics
 extracted from the routed layout. For a unit that was not laid out, the
 cells, macros and area are those of the flow's synthesis step at the unit's
-layout size (``make pnr-synth UNIT=<unit>``), before placement and repair.
-The RTL of every commit in the table is that of ``1121e36``. At ``e9413be``
-only a counter define and a comment in ``mpf_stride`` differ, and neither
-reaches ``mpf_regs``. ``mpf_regs`` was laid out by ``make pnr-unit`` of
-``e9413be``, which writes to ``build/syn/pnr/.../mpf_regs/base/`` and
-reports violations every fifth iteration, and its flow settings are
-otherwise those of the current ``syn/config.mk``. Its verdict is from
-``make pnr-check PNR_TOP=mpf_regs`` in that clone.
+layout size (``make pnr-synth UNIT=<unit>``), before placement and repair,
+or of ``make synth-unit`` where that is said. The commit is the one laid
+out. The RTL of ``mpf_acc``, ``mpf_stride`` and ``mpf_xlat`` at those
+commits is the RTL of this release, and the ``mpf_regs`` RTL differs from
+this release only in the number of counters that its run at ``e9413be``
+had (40).
 
 .. list-table::
    :header-rows: 1
@@ -836,6 +834,81 @@ otherwise those of the current ``syn/config.mk``. Its verdict is from
      - 0
      - 2 h 9 min
      - PASS
+   * - ``mpf_acc``
+     - full
+     - ``2b8a8d3``
+     - 27,790
+     - 0
+     - 3,672.0
+     - 40.0%
+     - +680.3
+     - +55.0
+     - +1,102.2
+     - +17.5
+     - 0
+     - 0
+     - 1 h 13 min
+     - PASS
+   * - ``mpf_stride``
+     - reduced
+     - ``83602bf``
+     - 39,928
+     - 0
+     - 4,958.0
+     - 40.0%
+     - +376.1
+     - +40.7
+     - +1,200.5
+     - +16.1
+     - 0
+     - 0
+     - 1 h 32 min
+     - PASS
+   * - ``mpf_xlat``
+     - full
+     - ``fe694e8``
+     - 21,512
+     - 0
+     - 3,026.0
+     - 41.0%
+     - +166.2
+     - +53.8
+     - +895.1
+     - +0.3
+     - 0
+     - 0
+     - 42 min
+     - PASS
+   * - ``mpf_req``
+     - reduced
+     - ``5692ba4``
+     - 46,910 (``make synth-unit``, full size)
+     - 0
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run, for want of time
+   * - ``mpf_dep``
+     - reduced
+     - ``9704ba5``
+     - 48,279 (synthesis)
+     - 0
+     - 6,206.0 (synthesis)
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run, for want of time
    * - ``mpf_link``
      - reduced
      - ``9704ba5``
@@ -866,140 +939,48 @@ otherwise those of the current ``syn/config.mk``. Its verdict is from
      - not run
      - not run
      - not run, 2.7 times the cell limit
-   * - ``mpf_req``
-     - reduced
-     - ``7d263b9``
-     - 31,830 (placement)
-     - 0
-     - 4,543.5 (placement)
-     - 39.9% (placement)
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - 13 min to the stop
-     - FAIL, no final SDC (stopped in clock tree synthesis with -209.0 ps
-       hold over both corners)
-   * - ``mpf_dep``
-     - reduced
-     - ``9704ba5``
-     - 48,279 (synthesis)
-     - 0
-     - 6,206.0 (synthesis)
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run, above the cell limit
-   * - ``mpf_stride``
-     - reduced
-     - ``9704ba5``
-     - 40,217 (synthesis)
-     - 0
-     - 4,970.3 (synthesis)
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run, for want of time
-   * - ``mpf_xlat``
-     - full
-     - ``991052e``
-     - 20,875 (synthesis)
-     - 0
-     - 2,984.7 (synthesis)
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run, for want of time
-   * - ``mpf_acc``
-     - full
-     - ``b3ae6a4``
-     - 28,133
-     - 0
-     - 3,664.0
-     - 41.0%
-     - +641.2
-     - +41.9
-     - +1,097.6
-     - +31.8
-     - 0
-     - 0
-     - 3 h 2 min
-     - PASS
 
-Only one layout ran at a time, with four threads, on a machine shared with
-a whole-design synthesis and other jobs (load average about 35 on eight
-cores). The router's four threads averaged under one core, and iteration 0
-of the detailed route of ``mpf_regs`` took 30 minutes. That layout took
-2 h 9 min, and two more could be started after it.
-
-``mpf_req`` stopped in clock tree synthesis. After placement its worst
-setup slack was +269.1 ps and its worst hold slack +41.7 ps, both with an
-ideal clock. With the clock tree built, 4,987 endpoints had negative hold
-slack, the worst -260.8 ps at ``local_word_reg[1]`` from the input
-``s_lread_word[1]``. The hold repair inserted 6,497 buffers, reached the
-flow's buffer limit with the worst at -209.0 ps (``join_word_reg[0]`` from
-``s_xreq_word[0]``) and a total of -182,446.6 ps, and the stage failed
-(``RSZ-0060``). Those paths run from the port through its input buffer
-straight into a flop, with +55.4 ps of hold slack at an ideal clock. The
-difference is the insertion delay of the unit's clock tree, which the
-50 ps minimum input delay does not offset, because the SDC gives the
-launching flop in the core no clock latency of its own. ``mpf_req`` has
-many such ports (the words of ``s_xreq_word`` and ``s_lread_word`` among
-them). ``mpf_regs`` passed the same stage. This is a matter of the
-port constraints of a unit run, not of the RTL. The constraints were not
-changed, because no run could show a change today.
-
-``mpf_acc`` was laid out again by ``make pnr-unit UNIT=acc`` of
-``b3ae6a4`` and passes ``make pnr-check PNR_TOP=mpf_acc``. That commit
-timed the ports against a virtual clock with the insertion latency, and the
-flow propagated that clock after clock tree synthesis, which dropped the
-latency, so the run timed its ports as ``mpf_top`` does (the SDC now adds
-the latency to the port delays, `Constraints`_). Its clock tree has four
-buffer levels and 155 ps of insertion delay at its flops at the fast
-corner. The hold repair found 625 endpoints with negative hold slack, the
-worst -205.1 ps into ``fb_l2_pf_id_reg[3]`` from its input port, and
-closed them with 637 buffers. The detailed route took 1 h 45 min at a
-machine load of 25 to 80 and converged in seven iterations.
+The runs of ``mpf_acc``, ``mpf_stride`` and ``mpf_xlat`` were made by
+``make pnr-unit`` with four threads, at most two at a time beside a
+whole-design synthesis and simulations on an eight-core machine. Their
+detailed routes converged as below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 60
+   :widths: 25 25 25 25
 
    * - Iteration
-     - Violations after it
-     - Note
+     - ``mpf_acc`` violations after it
+     - ``mpf_stride``
+     - ``mpf_xlat``
    * - 0
-     - 4,834
-     -
+     - 5,354
+     - 9,561
+     - 4,375
    * - 1
-     - 701
-     -
+     - 821
+     - 2,050
+     - 726
    * - 2
-     - 411
-     -
+     - 409
+     - 1,405
+     - 431
    * - 3
-     - 6
+     - 2
+     - 13
+     - 20
+   * - 4
+     - 1
+     - 1
+     - 0
+   * - 5, 6
+     - 1, 0
+     - 1, 0
      -
-   * - 4 to 6
-     - 1, 1, 0
-     - wire length 119,196 um at the end
+
+``mpf_xlat`` converged in its fifth iteration with 20 violations after the
+fourth. An earlier run of it was stopped in its third iteration with 901
+violations, so its stall was the stop, not the router.
 
 Three units are above the 40,000-cell limit even at the ``MPF_LAYOUT``
 sizes, because their cells are in datapaths that no table size reaches.
@@ -1021,63 +1002,6 @@ sizes, because their cells are in datapaths that no table size reaches.
 The link layout with its macros therefore needs either a narrower link
 entry in a layout-only configuration (fewer slots or alphas, which changes
 the entry format) or a unit split in the RTL, and neither was made here.
-
-The detailed route of ``mpf_regs`` converged as follows. Pin access took
-12 minutes in global route and again in detailed route.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 20 20 40
-
-   * - Iteration
-     - Violations after it
-     - Elapsed (min)
-     - Layers and types
-   * - 0
-     - 3,320
-     - 30
-     - M2 end-of-line keep-out (1,272), recheck (873), end-of-line (206) and
-       shorts (187), spacing on M1 to M3, and 29 on M4 and 8 on M5
-   * - 1
-     - 269
-     - 48
-     - 144 M2 end-of-line keep-out, the rest spacing and shorts on M1 to M3
-   * - 2
-     - 132
-     - 10
-     - M1 to M3 and 4 cut spacing on V3 and V4
-   * - 3
-     - 1
-     - 2
-     - one M2 short
-   * - 4
-     - 0
-     - 0
-     -
-
-Iterations 0 and 1 took 78 of the 90 minutes of routing. Nearly every
-violation was on M1 to M3, the layers of the cell pins and local wiring, and
-few were on M4 and M5, where the 1,116 port bits are placed around a die of
-77 um side. Within an iteration the progress lines repeat a
-count until a batch of regions is merged. In iteration 1 they read 2,436
-from 30% to 50%.
-
-The cause of the 901 violations of the earlier ``mpf_xlat`` run has not
-been found, because its reports are gone and no ``mpf_xlat`` run reached
-detailed route today. The ``mpf_regs`` run shows two things about that
-reading. A count that stays the same through the progress lines of an
-iteration does not show a stall, and on this machine iteration 1 alone took
-48 minutes for a smaller unit. The ``mpf_xlat`` run was stopped
-during its third iteration, so it is not known whether the count would have
-fallen. Port density at the die edge is an unlikely cause, because
-``mpf_xlat`` has 920 port bits around a core of about 86 um side, fewer
-than ``mpf_regs`` has on a smaller die, and ``mpf_regs`` had no more than 37
-violations on M4 and M5 in any iteration. This is reasoning from the
-``mpf_regs`` run, not a measurement of ``mpf_xlat``. The flow now writes a
-violation report after every iteration, and ``syn/drc_summary.py`` counts a
-report by type, layer and source and by distance from the die edge, so the
-next ``mpf_xlat`` run will show where its violations sit. No setting in
-``syn/config.mk`` was changed for it.
 
 Not run
 -------

@@ -141,12 +141,12 @@ cycle, in the back-to-back replay unless the memory-timing replay is named.
 | Training drops at two loads per cycle | zero on the team's kernels | 0 on each of spmv, spmv8, spmv8_rows, colscan, list, tree, hash, isort and stride, with 29,056 observations on spmv8_rows superseded beyond the four per producer instance that an op can apply (not a training drop, equal to the model) | `make test-top-kernel_<name>` |
 | Unlimited model's L set beyond the best four consumers of each producer (model figure) | none set | spmv8_rows 288 of 16,936 (1.7%), tree 112 of 34,831 (0.3%), 0 on spmv, spmv8, colscan, list, hash, isort (stride has no links) | `make test-top-kernel_<name>` |
 | Direct-path latency on a micro-TLB hit | 6 cycles or fewer | 6 cycles | `make test-top-latency` |
-| Coverage of the unlimited model's link set | at least 85% | spmv 100.0%, spmv8 99.9%, spmv8_rows 98.7% (was 55.7%), colscan 100.0%, list 100.0%, tree 93.1%, hash 100.0%, isort 100.0% (stride has no links) | `make test-top-kernel_<name>` |
+| Coverage of the unlimited model's link set | at least 85% | spmv 100.0%, spmv8 99.9%, spmv8_rows 98.7%, colscan 100.0%, list 100.0%, tree 93.1%, hash 100.0%, isort 100.0% (stride has no links) | `make test-top-kernel_<name>` |
 | Stride prefetches for every strided load PC | every PC | spmv8 20 of 20, colscan 12 of 12, spmv8_rows 21 of 21 | `make test-top-kernel_<name>` |
 | Noise after 10,000 loads of random values | under 1 prefetch per 1,000 loads | 0 per 1,000 loads, with values drawn as mapped pointers, small indices and addresses near other loads | `make test-top-noise` |
-| Requests on the `rand_values` trace (real links, not a noise figure) | none | 99.3 requests and 10.8 prefetches per 1,000 loads, 21.9% of prefetches useful | `make test-top-trace_rand_values` |
-| Nothing issued for an old context | never | no request of a queued op after 16 context switches in consecutive cycles | `make test-top-switch_burst` |
-| RTL line and branch coverage | 90% | 99.1% | `make coverage` |
+| Requests on the `rand_values` trace (real links, not a noise figure) | none | 135.7 requests and 47.0 prefetches per 1,000 loads, 920 of 1,057 prefetches (87.0%) useful | `make test-top-trace_rand_values` |
+| Nothing issued for an old context | never | no request of a queued op after 16 context switches in consecutive cycles, no old-context request or walk after the switch cycle, and every answer to an older read counted | `make test-top-switch_burst`, `make test-top-switch_head`, `make test-top-switch_walk`, `make test-top-switch_answers` |
+| RTL line and branch coverage | 90% | 99.3% | `make coverage` |
 | Cover points of the test plan | every point hit | 25 of 25 hit | `make coverage` |
 | Formal proofs | pass, bounded depth stated | 10 proofs pass: link queue, both xlat queues, read-table safety, chase lifetime steps and chase engine bounds unbounded; filter at depths 6 and 140, read-table progress and chase entry ownership at depth 8; and their SVA run in Verilator | `make formal` |
 | Mutants | every drawn fault killed, at most two waived | of 46 rows, 31 live (16 in control logic): all 28 that run are killed in one run of `make mutants` of this release, 1 is proved equivalent with eqy and 2 are waived with their reasons (m46 with its eqy run unfinished); 15 were removed because their line is gone or they do not build | `make mutants` |
