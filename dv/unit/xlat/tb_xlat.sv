@@ -641,6 +641,23 @@ module tb_xlat;
     note_injection(2, va, 1'b1, 3'd0, 12'h801, 8'd0, ctx_gen);
   endtask
 
+  // misses to two new pages walk at once when both slots are free
+  task automatic expect_two_walks(input logic [35:0] first, input logic [35:0] second,
+                                  input string after);
+    bit both = 1'b0;
+    send_direct(first, 12'h000);
+    drive_tlb();
+    step();
+    send_direct(second, 12'h000);
+    drive_tlb();
+    step();
+    repeat (10) begin
+      idle_step();
+      if (walks.size() == 2) both = 1'b1;
+    end
+    if (!both) fail($sformatf("two walks not outstanding after %s", after));
+  endtask
+
   function automatic logic [35:0] good_vpn(input int seed);
     logic [35:0] vpn;
     for (int i = 0; i < 4096; i++) begin
@@ -966,7 +983,6 @@ module tb_xlat;
   // still waiting at the end of the switch cycle is withdrawn and frees its slot.
   task automatic test_switch_walks();
     logic [35:0] vpn_a, vpn_b, vpn_c, vpn_d, vpn_e;
-    int both;
     reset_counts();
     defaults();
     strict = 1'b0;
@@ -1014,18 +1030,7 @@ module tb_xlat;
     tlb_lat_min = 20;
     vpn_d = good_vpn(8);
     vpn_e = good_vpn(9);
-    send_direct(vpn_d, 12'h000);
-    drive_tlb();
-    step();
-    send_direct(vpn_e, 12'h000);
-    drive_tlb();
-    step();
-    both = 0;
-    repeat (10) begin
-      idle_step();
-      if (walks.size() == 2) both = 1;
-    end
-    if (!both) fail("two walks not outstanding after the withdrawal");
+    expect_two_walks(vpn_d, vpn_e, "the withdrawal");
     drain(60);
     if (n_forwarded != 3) fail($sformatf("forwarded %0d, expected 3", n_forwarded));
     check_balance();
@@ -1119,7 +1124,6 @@ module tb_xlat;
   // the power-on reset, with the L2 TLB empty, frees every slot
   task automatic test_power_on_reset();
     logic [35:0] vpn_a, vpn_b, vpn_c;
-    int both;
     reset_counts();
     defaults();
     strict = 1'b0;
@@ -1138,18 +1142,7 @@ module tb_xlat;
     tlb_lat_min = 20;
     vpn_b = good_vpn(14);
     vpn_c = good_vpn(15);
-    send_direct(vpn_b, 12'h000);
-    drive_tlb();
-    step();
-    send_direct(vpn_c, 12'h000);
-    drive_tlb();
-    step();
-    both = 0;
-    repeat (10) begin
-      idle_step();
-      if (walks.size() == 2) both = 1;
-    end
-    if (!both) fail("two walks not outstanding after the power-on reset");
+    expect_two_walks(vpn_b, vpn_c, "the power-on reset");
     drain(60);
     if (n_forwarded != 2) fail($sformatf("forwarded %0d, expected 2", n_forwarded));
     check_balance();
