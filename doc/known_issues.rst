@@ -88,20 +88,21 @@ Design
        by a data-dependent compare, so the chase is ended off its walk at
        about every second level. This cause was found by reading the rules,
        not by a probe.
-   * - ``timing_rand_values`` below its floor
-     - In the memory-timing replay of ``rand_values`` the covered share of
-       demand L1 misses fell from 11.3% to 5.5% and the useful share of
-       prefetches from 84.2% to 73.3% (floors 9.0% and 79.2%), and requests
-       fell from 181.5 to 167.0 per 1,000 loads, between ``01e29e9`` and
-       ``28409a2`` (``make test-timing-rand_values``). That range carries the
-       short-stride rule, the per-instance limit of the observation buffer,
-       the accuracy monitor in the model and the chase and request changes.
-       A build of ``3182aa9`` with ``mpf_stride_cand.v`` of ``1121e36``, the
-       candidate module before the short-stride rule (scratch copy, not
-       kept), covers 11.3% again with 83.8% useful, so the short-stride rule
-       causes the fall. With the rule, stride prefetches rise from 2,098 to
-       2,954 and value reads fall from 1,995 to 805. How the line-distance
-       targets take the value reads away has not been traced. The test
+   * - ``timing_spmv8`` below its floor
+     - In the memory-timing replay of ``spmv8`` the covered share of demand
+       L1 misses fell from 90.8% to 86.1% (floor 86.6%) and the replay from
+       126,066 to 161,035 cycles, while the value reads stayed at 1,037
+       and the misses they cover fell from 1,026 to 521
+       (``make test-timing-spmv8``). ``spmv8_rows`` fell from 91.9% to
+       85.8% and stays above its floor. Builds of the commits between the
+       two releases place the change at the request unit's changes (the
+       switch cycle, the filter kinds and the read reservations): the
+       merge before them gives 90.8%, the merge of them 86.1%. The likely
+       cause is the filter rule: a run-ahead read that meets a stride
+       prefetch of its line now issues instead of being dropped as a
+       duplicate, and a duplicate was what raised K for a run-ahead that
+       trails the producer's own stride stream, so K stays lower and the
+       value reads come later. A late-read rise of K still works. The test
        stays in the suite and is kept out of the verdict
        (``TIMING_KNOWN_FAIL``).
    * - ``colscan`` replay fell with the chase follower fix

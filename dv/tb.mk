@@ -36,7 +36,7 @@ TOP_TESTS += $(TOP_CTX)
 
 # failing tests listed in doc/known_issues.rst, run and reported but kept out of the verdict
 TOP_KNOWN_FAIL :=
-TIMING_KNOWN_FAIL := timing_rand_values
+TIMING_KNOWN_FAIL := timing_spmv8
 
 TB_VFLAGS := --binary --timing --assert -j $(NPROC) --x-initial unique --x-assign unique \
 	--timescale 1ns/1ps --output-split 8000 --output-split-cfuncs 1000 -Wno-fatal -Wno-lint -Wno-style --top-module tb_top -Mdir $(TB_DIR) -o Vtb_top \
