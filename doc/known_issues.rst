@@ -97,12 +97,17 @@ Design
        85.8% and stays above its floor. Builds of the commits between the
        two releases place the change at the request unit's changes (the
        switch cycle, the filter kinds and the read reservations): the
-       merge before them gives 90.8%, the merge of them 86.1%. The likely
-       cause is the filter rule: a run-ahead read that meets a stride
-       prefetch of its line now issues instead of being dropped as a
-       duplicate, and a duplicate was what raised K for a run-ahead that
-       trails the producer's own stride stream, so K stays lower and the
-       value reads come later. A late-read rise of K still works. The test
+       merge before them gives 90.8%, the merge of them 86.1%. A build of
+       this release with the earlier rule for value reads (a value read
+       dropped by a prefetch of its line in the filter; scratch copy, not
+       kept) gives 90.8% and 126,066 cycles again, so the filter rule
+       causes the fall. The likely mechanism, not traced, is K: a run-ahead
+       read dropped as a duplicate raised K, which moved a run-ahead that
+       trails the producer's own stride stream further ahead. Such a read
+       now issues and raises nothing, so K stays lower and the value reads
+       come later. A rise of K on a read that meets a prefetch of its line
+       would need the word's notice to carry that fact to the chain
+       tracker, which was not built. The test
        stays in the suite and is kept out of the verdict
        (``TIMING_KNOWN_FAIL``).
    * - ``colscan`` replay fell with the chase follower fix
