@@ -209,7 +209,8 @@ placement, with no wire parasitics. The RTL column gives the commit that
 was synthesized. Slacks are setup slacks in picoseconds, and the register
 column is the worst path that starts and ends at a flop or macro pin, which
 does not depend on the port budgets. Runs marked H used
-``SYNTH_HIERARCHICAL=1``, now the setting of ``syn/config.mk``.
+``SYNTH_HIERARCHICAL=1``, now the setting of ``syn/config.mk``. Figures
+marked not read were not taken from that run's report.
 
 .. list-table::
    :header-rows: 1
@@ -247,6 +248,14 @@ does not depend on the port budgets. Runs marked H used
      - 60
      - 48,508.1
      - ``2f94a37``
+   * - ``mpf_link_ob``
+     - +264
+     - 0
+     - +1,169
+     - 32,674
+     - 0
+     - 4,034.6
+     - ``4a7534a``
    * - ``mpf_chase``
      - +261
      - 0
@@ -256,21 +265,21 @@ does not depend on the port budgets. Runs marked H used
      - 17,880.0
      - ``d5a6e26``
    * - ``mpf_xlat``
-     - +326
+     - +448
      - 0
-     - +620
-     - 20,441
+     - not read
+     - 20,984
      - 0
-     - 2,919.8
-     - ``b673dea``
+     - not read
+     - ``686ce22``
    * - ``mpf_req`` (H)
-     - +763
+     - +778
      - 0
-     - +1,361
-     - 46,626
+     - +1,325
+     - 46,910
      - 0
-     - 6,865.1
-     - ``b0b0467``
+     - not read
+     - ``5692ba4``
    * - ``mpf_acc``
      - +933
      - 0
@@ -288,151 +297,49 @@ does not depend on the port budgets. Runs marked H used
      - 1,840.1
      - ``b5d23c2``
    * - ``mpf_top`` (H)
-     - -1,383
-     - -188,219
-     - -1,383
-     - 616,123
-     - 66
-     - 98,031.8
-     - ``7bcdd1b``
-   * - ``mpf_top`` (H)
-     - -108
-     - -6,581
-     - -108
-     - 743,794
-     - 70
-     - 112,155.6
-     - ``b029f6b``
-   * - ``mpf_top`` (H)
-     - -264
-     - -1,120
-     - -264
-     - 814,596
-     - 70
-     - 119,446.4
-     - ``a5cd2a9``
-   * - ``mpf_top`` (H)
-     - +144
+     - +183
      - 0
-     - +144
-     - 812,178
+     - +183
+     - 800,269
      - 70
-     - 119,383.7
-     - ``6e60092``
+     - 117,421.8
+     - ``e32e9ca``
+   * - ``mpf_top`` (H)
+     - +121
+     - 0
+     - +121
+     - 794,414
+     - 70
+     - 117,267.3
+     - ``7d1a6b9``
 
-The ``mpf_regs`` figures are for 40 counters, before counters 40 to 44 were
-added. The first ``mpf_top`` row is of the design before the stride, chase,
-link, dependence and request changes of the unit rows above. Its failing
-paths were all in ``mpf_link`` and across to ``mpf_regs``: the observation
-purge count (-1,092 ps), the second link stage (-496 ps), and the link's
-counter increments added into the ``mpf_regs`` counters in the same cycle
-(-1,383 ps).
+The last ``mpf_top`` row is the RTL of this release (no RTL or constraint
+file changed after ``7d1a6b9``), and the row above it the RTL of the
+previous release. Neither has a failing path. The run of this release took
+37 minutes, 34 of them in Yosys, with a peak of 2.3 GB, beside two layout
+runs. The ``mpf_regs`` figures are for 40 counters, before counters 40 to
+44 were added. The unit rows of ``mpf_link_ob``, ``mpf_xlat`` and
+``mpf_req`` are of this release's changes to those modules, the other unit
+rows of earlier RTL.
 
-The second ``mpf_top`` row is of ``b029f6b``, which has those changes but
-not the link drain across a context switch and the chase walk check that
-came after it. It has 17,335.4 um2 of macros, took 2 hours 1 minute on a
-loaded machine, and fails on two paths only. The second link stage misses
-by 108 ps (from the op's observation selection through the subtraction into
-``s3_obs_fits_reg``), as in the unit run. The direct candidate buffer of
-link bank 0 (``va_reg``) reaches the notice queue of ``mpf_xlat``
-(``data_reg``) 87 ps late (`Direct candidate path into mpf_xlat`_).
-Both paths were changed in the RTL after that run.
+The 20 worst endpoints of this release are all in the observation buffer of
+``mpf_link``, from the stored producer hashes (``u_ob.prod_hash_reg``)
+through the buffer's write decision into its expiry count, age order, lane
+and entry registers.
 
-The third ``mpf_top`` row is of ``a5cd2a9``, which carries the third-stage
-``beta_i`` sums of the link, the direct candidate flags into ``mpf_xlat``,
-the per-instance limit of the observation buffer, the round-robin word
-delivery of the read table and the short-stride candidates. Its Yosys step
-took 1 hour 57 minutes, the first 50 minutes of it on a machine loaded far
-beyond its cores. Both paths that failed at ``b029f6b`` pass: the second
-link stage has +81 ps (``ob_op_seq`` to ``s3_purge_reg`` of bank 0) and no
-path into the ``mpf_xlat`` queues is among the 20 worst. The only failing
-endpoints are the five bits of the observation-buffer expiry count in
-``mpf_link`` (-264 to -115 ps from ``r_hash_reg``, the record hash, through
-the buffer's write decision into ``u_cnt_expire.inc_reg``). The next 15
-endpoints have +81 to +88 ps. The expiry count is registered before it is
-summed at ``4b748b3``, a commit after this run (``link.rst``, Observation
-buffer), and the whole design has not been synthesized since.
-
-.. list-table:: 20 worst endpoints of ``make synth`` at ``a5cd2a9``, all in ``u_link``
+.. list-table:: 20 worst endpoints of ``make synth`` at ``7d1a6b9``, all in ``u_link.u_ob``
    :header-rows: 1
    :widths: 15 85
 
    * - Slack (ps)
      - Start and end
-   * - -264, -261, -258, -222, -115
-     - ``r_hash_reg[1]`` to ``u_cnt_expire.inc_reg[3]``, ``[4]``, ``[2]``,
-       ``[1]``, ``[0]``
-   * - +81, +88
-     - ``g_bank[0].u_bank.ob_op_seq[1]`` to ``s3_purge_reg[3]``, ``[4]``
-   * - +88 (13 endpoints)
-     - ``r_hash_reg[1]`` to ``u_ob.prod_hash_reg[1]``, bits 0 to 12
-
-The fourth ``mpf_top`` row is of ``6e60092``, which carries the registered
-expiry count of ``4b748b3``. It has no failing path. The worst endpoint is
-+144 ps, on two paths: from the chase engine's slot flags
-(``sum_slot_valid_reg``) into the chase report's counter increments
-(``m_cnt_inc``), and from the record hash (``r_hash_reg``) through the
-observation buffer's write decision into its age order (``older_reg``). The
-expiry count, which failed at ``a5cd2a9``, is not among the 20 worst. Its
-Yosys step took 3 hours 3 minutes at a machine load of 25 to 80 (ABC 4,277
-seconds of it), and the whole target 3 hours 10 minutes with a peak of
-3.5 GB of memory. The RTL of this release differs from ``6e60092`` in the
-observation buffer, the link update and beta stages and the chase entry,
-engine and walk logic, which were timed in unit runs only
-(`Unit runs of this release`_).
-
-.. list-table:: 20 worst endpoints of ``make synth`` at ``6e60092``
-   :header-rows: 1
-   :widths: 15 85
-
-   * - Slack (ps)
-     - Start and end
-   * - +144, +152
-     - ``u_chase.u_engine.sum_slot_valid_reg[2]`` to
-       ``u_chase.u_report.m_cnt_inc[133]``, ``[128]``
-   * - +144 to +153 (18 endpoints)
-     - ``u_link.r_hash_reg[1]`` to ``u_link.u_ob`` registers (``older_reg``,
-       ``valid_reg[9]``, ``seq_reg``, ``cons_hash_reg``)
-
-Unit runs of this release
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The modules changed after ``6e60092`` were synthesized alone with
-``make synth-unit`` before and after the change, at the slow corner before
-placement. The cell counts are the flow's, after mapping.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 22 28 28
-
-   * - Run
-     - Change
-     - Before (cells, worst, register to register)
-     - After (cells, worst, register to register)
-   * - ``make synth-unit UNIT=link_ob``
-     - awaited flag, one rank per entry, age order per pair
-     - 32,469, +218 ps, +1,126 ps
-     - 29,955, +198 ps, +1,135 ps
-   * - ``make synth-unit UNIT=link_update``
-     - beta compare on 48 bits under the range flag
-     - 30,998, +331 ps
-     - 24,370, +263 ps
-   * - ``make synth-unit UNIT=link_bank`` (``LAYOUT=1``)
-     - the two above inside the bank
-     - 67,472, +57 ps, +362 ps
-     - 61,668, +192 ps, +458 ps
-   * - ``make synth-unit UNIT=chase`` (``LAYOUT=1``)
-     - chase engine pair compares, follower's leader from one-bit vectors
-     - 104,141, +477 ps, +566 ps
-     - 106,552, +478 ps, +517 ps
-
-The link compare-and-update loop in the bank run went from +1,052 ps to
-+1,115 ps. The chase run's cell count rose although the generic count of
-its logic fell by 1,567 cells (Yosys without ABC), and unchanged chase
-submodules moved by up to 2,800 cells between runs, so the flow's count
-does not settle a change of that size. The engine alone went from 9,546 to
-8,863 cells. The walk check rewrite (``mpf_chase_walk``, 25,070 to 21,118
-generic cells) and the follower change were not synthesized alone.
+   * - +121
+     - ``prod_hash_reg[0][80]`` to ``expire_reg[1]``
+   * - +134 (10 endpoints)
+     - ``prod_hash_reg[0][80]`` to ``order_reg`` and ``lane_reg[9]``
+   * - +142 (9 endpoints)
+     - ``prod_hash_reg[0][80]`` to ``cons_hash_reg[1]`` and
+       ``prod_stamp_reg[1]``
 
 Named paths
 ~~~~~~~~~~~
@@ -446,19 +353,19 @@ Named paths
    * - Path
      - Start and end
      - Unit run
-     - ``mpf_top`` run (``b029f6b``, ``a5cd2a9``, ``6e60092``)
+     - ``mpf_top`` run (``e32e9ca``, ``7d1a6b9``)
    * - Link compare-and-update loop
      - From the bank's write-back register (``wb_entry_reg``) through the
        forward multiplexer, slot match, slot choice, beta compare and ``Q``
        update, back into ``wb_entry_reg``
      - +1,166 (``61dec99``)
-     - +1,137, +958, +1,002
+     - +1,110, +1,070
    * - Dep lane bypass
      - From the dependence table (``dt_chain0_reg``, ``dt_chain1_reg``) and
        the lane fields of the input register, through the producer search
        across lanes and the selection network, into the table
      - +834 (``837e6a9``)
-     - +827, +859, +835
+     - +839, +854
 
 No unit run has a failing register-to-register path. The second link stage,
 which two restructurings had brought only to -81 ps, closes at +368 ps since
@@ -1006,21 +913,16 @@ the entry format) or a unit split in the RTL, and neither was made here.
 Not run
 -------
 
-* ``make synth`` of this release's RTL. The last whole-design run is of
-  ``6e60092`` (`Results`_), and the modules changed after it were
-  synthesized alone (`Unit runs of this release`_).
 * A layout of ``mpf_top`` as a whole, at any size, and of ``mpf_link`` and
   ``mpf_chase`` as units (`Layout`_).
-* ``make pnr-unit`` for ``mpf_xlat``, ``mpf_stride``, ``mpf_dep`` and the
-  link and chase submodule runs, for want of time. ``mpf_req`` was started
-  again with the port latency (``make pnr-unit UNIT=req`` of ``eb58ac3``)
-  and was stopped in global route at the end of the session. Its clock tree has five
-  buffer levels, and the hold repair after it found 2,143 endpoints with
-  negative hold slack, the worst -72.1 ps into ``join_gen_reg[1]``, and
-  closed them with 1,546 buffers, where the run without the latency stopped at -209.0 ps after
-  6,497.
+* ``make pnr-unit`` for ``mpf_req``, ``mpf_dep`` and the link submodule
+  runs, for want of time.
 * ``make pnr`` as one target. Its runs were made one at a time with
   ``make pnr-unit``, which runs the same steps.
 * Simulation of a routed netlist. The synthesized netlist at the reduced
   sizes is simulated by ``make gls-test`` and ``make gls-reset``
   (``verification.rst``).
+* ``make gls-synth``, ``make gls-test`` and ``make gls-reset`` of this
+  release. The reset bench drives the new ``rst_por_n`` with ``rst_n`` but
+  was not run, and the figures in ``verification.rst`` are of the previous
+  release's netlist.
