@@ -16,15 +16,6 @@ Sign-off
 
    * - Item
      - Reason
-   * - Whole-design timing of this release's RTL not run
-     - ``make synth`` of ``6e60092``, the RTL of the previous landing, has
-       no failing path at the slow corner before placement (worst +144 ps,
-       TNS 0, 812,178 cells, 70 macros, ``synthesis.rst``). The observation
-       buffer, the link update and beta stages and the chase entry, engine
-       and walk logic changed after it and were timed in unit runs only
-       (``make synth-unit``, all positive). The whole design takes about
-       three hours to synthesize, so ``make synth`` of this release's RTL
-       was not run.
    * - Flattened synthesis does not finish
      - ``mpf_dep``, ``mpf_link``, ``mpf_req`` and ``mpf_top`` finish
        technology mapping only with the module hierarchy kept
