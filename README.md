@@ -150,9 +150,9 @@ cycle, in the back-to-back replay unless the memory-timing replay is named.
 | Cover points of the test plan | every point hit | 25 of 25 hit | `make coverage` |
 | Formal proofs | pass, bounded depth stated | 10 proofs pass: link queue, both xlat queues, read-table safety, chase lifetime steps and chase engine bounds unbounded; filter at depths 6 and 140, read-table progress and chase entry ownership at depth 8; and their SVA run in Verilator | `make formal` |
 | Mutants | every drawn fault killed, at most two waived | of 46 rows, 31 live (16 in control logic): all 28 that run are killed in one run of `make mutants` of this release, 1 is proved equivalent with eqy and 2 are waived with their reasons (m46 with its eqy run unfinished); 15 were removed because their line is gone or they do not build | `make mutants` |
-| Timing at 400 MHz, slow corner, before placement, full size | no negative slack | worst +144 ps, TNS 0, 812,178 cells, 70 macros, 119,383.7 um2 at `6e60092`, the RTL of the previous landing. The observation buffer, the link update stage and the chase logic changed since were timed alone: `link_ob` +198 ps, `link_bank` +192 ps, `link_update` +263 ps, `chase` +478 ps (`doc/synthesis.rst`, Unit runs of this release) | `make synth`, `make synth-unit UNIT=<module>` |
-| Layout at 2.5 ns, WC and BC, in runs of at most about 50,000 cells | routed, no DRC, no negative slack | `mpf_regs` and `mpf_acc` at full size pass (`mpf_acc`: 28,133 cells, no unrouted net, no violation, WC setup +641.2 ps and hold +41.9 ps, BC setup +1,097.6 ps and hold +31.8 ps). `mpf_req`, laid out again with the unit port latency, passed clock tree synthesis (worst hold -72.1 ps closed with 1,546 buffers, where the earlier run stopped at -209.0 ps after 6,497) and was stopped in global route at the end of the session. `mpf_xlat`, `mpf_stride`, `mpf_dep` and the link and chase submodule runs have not been laid out, and `mpf_link`, `mpf_chase` and `mpf_top` themselves are in no run (known issues) | `make pnr-unit UNIT=<run>`, `make pnr-check PNR_TOP=mpf_<run>` |
-| Netlist simulation | one top-level test, known control outputs after reset from X | 13 top-level tests pass on the reduced-size netlist in Verilator; all six control outputs known and at their reset levels in Icarus | `make gls-test`, `make gls-reset` |
+| Timing at 400 MHz, slow corner, before placement, full size | no negative slack | worst +121 ps, TNS 0, 794,414 cells, 70 macros, 117,267.3 um2 (the previous release: +183 ps, 800,269 cells) | `make synth` |
+| Layout at 2.5 ns, WC and BC, in runs of at most about 50,000 cells | routed, no DRC, no negative slack | `mpf_regs`, `mpf_acc`, `mpf_stride` (reduced) and `mpf_xlat` pass: every net routed, no router DRC violation, worst setup +166.2 ps and worst hold +0.3 ps over both corners (`doc/synthesis.rst`, Layout results). Of the chase submodule runs `mpf_chase_alloc` passes, `mpf_chase_engine` and `mpf_chase_pick` fail hold at the BC corner by 19.2 and 4.1 ps. `mpf_req`, `mpf_dep` and the link submodule runs have not been laid out, and `mpf_link`, `mpf_chase` and `mpf_top` are in no run (known issues) | `make pnr-unit UNIT=<run>`, `make pnr-check PNR_TOP=mpf_<run>` |
+| Netlist simulation | one top-level test, known control outputs after reset from X | not run on this release; on the previous release's reduced-size netlist 13 top-level tests passed in Verilator and all six control outputs were known and at their reset levels in Icarus | `make gls-test`, `make gls-reset` |
 
 The memory-timing replay (`doc/verification.rst`) retires each load only
 once its data would have returned from a model L1D (4 cycles), L2 (20 to 40
@@ -168,39 +168,38 @@ Each timing test fails when its covered or useful share falls under a floor
 set a margin below a release's figure (`doc/verification.rst`, Replay
 floors). The floors are this project's regression floors, not targets of
 the requirements or the specification. Before is the previous release
-(`6e60092`), after is this one (`make test` of `1487fc7`, whose later
-commits change no behaviour at the ports, as `make test` of the release
-shows with the same figures). colscan fell by 4.1 points with the chase
-followers that resend their reads: its stride share fell from 2,454 to
-1,883 covered misses while run-ahead rose from 2,414 to 2,801, and a build
-without that change gives 85.1% again (`doc/known_issues.rst`). `rand_values` stays below its floor, because the
-run-ahead reads of its lines are dropped at the filter after stride
-prefetches of the same lines, and is a known failure.
+(`e32e9ca`), after is this one (`make test-timing-<trace>` of `7d1a6b9`,
+whose later commits change no RTL). `rand_values` is back above its floors
+(11.3% covered, 89.7% useful), because its run-ahead reads now get their
+values after the stride prefetches of their lines. `spmv8` fell below its
+floor (86.1%, floor 86.6%) with the same filter rule, which a scratch build
+shows (`doc/known_issues.rst`), and is a known failure. `spmv8_rows` fell
+with it and stays above its floor. `isort` sends a third fewer requests
+because the accuracy monitor now reaches its verdicts and disables useless
+links (4,076 `DROP_DISABLED`).
 
 | Trace | Covered L1 misses before, after | Late share of covered misses | Useful prefetches after | Requests per 1,000 loads before, after | Make target |
 |---|---|---|---|---|---|
-| spmv | 88.6%, 87.9% | 17.7% | 93.2% | 333.9, 334.2 | `make test-timing-spmv` |
-| spmv8 | 91.6%, 90.8% | 28.4% | 99.7% | 328.4, 328.9 | `make test-timing-spmv8` |
-| colscan | 85.1%, 81.0% | 0.6% | 80.9% | 162.6, 158.8 | `make test-timing-colscan` |
-| spmv8_rows | 90.3%, 91.9% | 24.7% | 99.3% | 324.2, 324.6 | `make test-timing-spmv8_rows` |
+| spmv | 87.9%, 87.9% | 17.7% | 93.2% | 334.2, 334.3 | `make test-timing-spmv` |
+| spmv8 | 90.8%, 86.1% | 19.1% | 99.5% | 328.9, 329.8 | `make test-timing-spmv8` |
+| colscan | 81.0%, 81.4% | 0.6% | 80.9% | 158.8, 159.9 | `make test-timing-colscan` |
+| spmv8_rows | 91.9%, 85.8% | 19.5% | 98.4% | 324.6, 324.5 | `make test-timing-spmv8_rows` |
 | list | 72.8%, 72.8% | 13.5% | 99.1% | 224.9, 224.9 | `make test-timing-list` |
-| tree | 8.7%, 8.7% | 0.0% | 100.0% | 77.2, 77.2 | `make test-timing-tree` |
-| hash | 52.3%, 52.3% | 1.3% | 90.6% | 182.2, 182.2 | `make test-timing-hash` |
-| isort | 5.6%, 5.6% | 4.3% | 88.9% | 313.4, 313.5 | `make test-timing-isort` |
+| tree | 8.7%, 8.4% | 3.7% | 100.0% | 77.2, 80.5 | `make test-timing-tree` |
+| hash | 52.3%, 52.2% | 1.4% | 90.6% | 182.2, 184.7 | `make test-timing-hash` |
+| isort | 5.6%, 5.6% | 4.3% | 90.8% | 313.5, 211.2 | `make test-timing-isort` |
 | stride | 36.6%, 36.6% | 0.0% | 67.2% | 237.1, 237.1 | `make test-timing-stride` |
 | cyclic_lists | 67.8%, 67.8% | 61.5% | no prefetches | 79.8, 79.8 | `make test-timing-cyclic_lists` |
-| null_lists | 40.6%, 40.8% | 18.2% | 81.6% | 241.4, 242.3 | `make test-timing-null_lists` |
-| rand_values | 5.5%, 5.6% | 91.1% | 73.1% | 167.0, 168.9 | `make test-timing-rand_values` |
-| index_wrap | 41.7%, 41.7% | 17.7% | 93.4% | 377.6, 377.7 | `make test-timing-index_wrap` |
+| null_lists | 40.8%, 40.5% | 18.6% | 81.6% | 242.3, 240.6 | `make test-timing-null_lists` |
+| rand_values | 5.6%, 11.3% | 95.2% | 89.7% | 168.9, 250.7 | `make test-timing-rand_values` |
+| index_wrap | 41.7%, 40.6% | 17.3% | 97.3% | 377.7, 378.3 | `make test-timing-index_wrap` |
 | noncanonical | 3.1%, 3.1% | 33.2% | no prefetches | 37.4, 37.4 | `make test-timing-noncanonical` |
 | supervisor | 62.7%, 62.7% | 20.4% | no prefetches | 326.5, 326.5 | `make test-timing-supervisor` |
 
-On the cyclic-lists trace the block went from one value read in 25,000 loads
-to value reads of 18 of the 63 node lines of the 64-node list and 338 of the
-866 of the 1,500-node list in the back-to-back replay
-(`make test-top-trace_cyclic_lists`). The walk check of the previous
-landing read 60 of 63 and 92 of 866. Why the 64-node list fell has not been
-traced (known issue). Tree walks stay poorly covered (known issue).
+On the cyclic-lists trace the block value-reads 18 of the 63 node lines of
+the 64-node list and 338 of the 866 of the 1,500-node list while they are
+walked in the back-to-back replay (`make test-top-trace_cyclic_lists`). Tree walks stay poorly covered (known
+issue).
 
 Known issues, missed targets and features not yet built are in
 `doc/known_issues.rst`.
