@@ -845,15 +845,12 @@ Completeness figures
 The table gives, for each test whose needs leave endings to count, the
 counted endings that its unmet needs call for, the endings counted in the
 aggregate, how many of the endings called for belong to ops whose read had
-its line requested by a prefetch, and whether the check passes. The figures are of
-``make test-top-<name>`` and ``make test-timing-<trace>`` on the RTL of
-``a4cd4c6``, seed 7, which drops a value read after a prefetch of its line
-(``known_issues.rst``). ``list_walk``, ``list_switch`` and
-``trace_supervisor`` leave no need unmet. ``list_payload`` also fails on
-``OBS_RECOGNIZED``, and ``runahead_stride_line`` passes this check and fails
-its own (``known_issues.rst``). The kernel tests were not run, because their traces need
-the RISC-V compiler and ``qemu-riscv64``, which the build machine of these
-runs lacked.
+its line requested by a prefetch, and whether the completeness check
+passes. The figures are of ``make test-top-<name>`` and
+``make test-timing-<trace>`` on the RTL of this release (``7d1a6b9``),
+seed 7. Every other top-level and timing test leaves no need unmet.
+``timing_spmv8`` passes this check and fails its coverage floor
+(``known_issues.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -864,74 +861,109 @@ runs lacked.
      - Counted
      - Of them on reads after a prefetch
      - Check
-   * - ``chase_timeout``
-     - 475
-     - 538
+   * - ``backpressure``
+     - 318
+     - 1,093
      - 8
+     - pass
+   * - ``chase_timeout``
+     - 465
+     - 540
+     - 0
+     - pass
+   * - ``drop_cand_queue``
+     - 67
+     - 67
+     - 0
      - pass
    * - ``drop_chase_evt``
      - 543
      - 805
      - 0
      - pass
-   * - ``list_payload``
-     - 12
+   * - ``drop_chase_full``
+     - 97
+     - 97
      - 0
-     - 1
-     - fail
-   * - ``stride_change``
-     - 2
+     - pass
+   * - ``drop_vbuf_full``
+     - 5
+     - 14
      - 0
-     - 2
-     - fail
+     - pass
+   * - ``kernel_colscan``
+     - 884
+     - 1,891
+     - 0
+     - pass
+   * - ``kernel_isort``
+     - 0
+     - 5
+     - 0
+     - pass
+   * - ``kernel_spmv``
+     - 0
+     - 42
+     - 0
+     - pass
+   * - ``kernel_spmv8``
+     - 0
+     - 97
+     - 0
+     - pass
+   * - ``kernel_spmv8_rows``
+     - 0
+     - 98
+     - 0
+     - pass
+   * - ``one_bank_loop``
+     - 8
+     - 304
+     - 0
+     - pass
+   * - ``page_cross``
+     - 0
+     - 11
+     - 0
+     - pass
+   * - ``reset_read_reserved``
+     - 24
+     - 46
+     - 0
+     - pass
+   * - ``reset_traffic``
+     - 146
+     - 221
+     - 16
+     - pass
+   * - ``runahead_shared_line``
+     - 9
+     - 35
+     - 0
+     - pass
+   * - ``runahead_split_line``
+     - 10
+     - 36
+     - 0
+     - pass
    * - ``runahead_stride_line``
      - 0
      - 0
      - 0
      - pass
-   * - ``runahead_shared_line``
-     - 2,966
+   * - ``switch_inflight``
      - 0
-     - 2,966
-     - fail
-   * - ``runahead_split_line``
-     - 18
-     - 42
-     - 4
-     - pass
-   * - ``trace_rand_values``
-     - 2,251
-     - 394
-     - 2,251
-     - fail
-   * - ``trace_null_lists``
-     - 131
-     - 4,046
+     - 158
      - 0
      - pass
-   * - ``trace_cyclic_lists``
-     - 1,473
-     - 3,126
+   * - ``switch_traffic``
+     - 34
+     - 443
      - 0
      - pass
-   * - ``trace_noncanonical``
-     - 470
-     - 909
-     - 0
-     - pass
-   * - ``trace_index_wrap``
-     - 19
-     - 473
-     - 9
-     - pass
-   * - ``timing_rand_values``
-     - 4,549
-     - 126
-     - 4,546
-     - fail
-   * - ``timing_null_lists``
-     - 820
-     - 3,266
+   * - ``timing_colscan``
+     - 1,154
+     - 1,731
      - 0
      - pass
    * - ``timing_cyclic_lists``
@@ -939,19 +971,84 @@ runs lacked.
      - 4,284
      - 0
      - pass
+   * - ``timing_index_wrap``
+     - 0
+     - 44
+     - 0
+     - pass
+   * - ``timing_isort``
+     - 0
+     - 2
+     - 0
+     - pass
+   * - ``timing_list``
+     - 14
+     - 3,933
+     - 0
+     - pass
    * - ``timing_noncanonical``
      - 1
      - 478
      - 0
      - pass
-   * - ``timing_index_wrap``
-     - 4
-     - 39
-     - 4
+   * - ``timing_null_lists``
+     - 820
+     - 3,302
+     - 0
+     - pass
+   * - ``timing_rand_values``
+     - 13
+     - 73
+     - 0
+     - pass
+   * - ``timing_spmv``
+     - 2
+     - 30
+     - 0
+     - pass
+   * - ``timing_spmv8``
+     - 0
+     - 48
+     - 0
+     - pass
+   * - ``timing_spmv8_rows``
+     - 0
+     - 58
+     - 0
      - pass
    * - ``timing_supervisor``
      - 15
      - 2,126
+     - 0
+     - pass
+   * - ``timing_tree``
+     - 3
+     - 7,236
+     - 3
+     - pass
+   * - ``trace_cyclic_lists``
+     - 1,473
+     - 3,126
+     - 0
+     - pass
+   * - ``trace_index_wrap``
+     - 0
+     - 431
+     - 0
+     - pass
+   * - ``trace_noncanonical``
+     - 470
+     - 909
+     - 0
+     - pass
+   * - ``trace_null_lists``
+     - 148
+     - 3,994
+     - 0
+     - pass
+   * - ``trace_rand_values``
+     - 0
+     - 439
      - 0
      - pass
 
