@@ -350,97 +350,63 @@ Replay floors
 
 Each timing test fails when its covered-miss share or its useful share falls
 under the trace's floor. The floors are regression floors of this project,
-not targets of the specification, which sets none for these figures. Each is
-the figure of this release less the smaller of 5 percentage points and a
-fifth of the figure, so a small figure keeps a floor above 0. The figures
-are those of ``01e29e9`` in the README, which ``make test-timing-<trace>``
-gave again on the main branch of this session for every trace that the
-deliberate test bugs below leave unchanged. A trace without prefetches has
-no useful floor. The floors are in ``dv/model/mpf_floors.c``.
+not targets of the specification, which sets none for these figures. Each
+was set at the figure of the release that set it less the smaller of 5
+percentage points and a fifth of the figure, so a small figure keeps a floor
+above 0. A trace without prefetches has no useful floor. The floors are in
+``dv/model/mpf_floors.c``, and no floor was changed in this release.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 20 20 20 18
+   :widths: 40 30 30
 
    * - Trace
-     - Covered misses
      - Covered floor
-     - Useful prefetches
      - Useful floor
    * - spmv
-     - 74.1%
-     - 69.1%
-     - 92.9%
-     - 87.9%
+     - 83.6%
+     - 88.2%
    * - spmv8
-     - 85.0%
-     - 80.0%
-     - 98.6%
-     - 93.6%
+     - 86.6%
+     - 94.7%
    * - colscan
-     - 77.0%
-     - 72.0%
-     - 81.2%
-     - 76.2%
+     - 80.1%
+     - 77.7%
    * - spmv8_rows
-     - 88.3%
-     - 83.3%
-     - 99.4%
-     - 94.4%
+     - 85.3%
+     - 93.9%
    * - list
-     - 72.6%
      - 67.6%
-     - 100.0%
      - 95.0%
    * - tree
-     - 8.7%
      - 6.9%
-     - 100.0%
      - 95.0%
    * - hash
-     - 53.6%
      - 48.6%
-     - 91.5%
      - 86.5%
    * - isort
-     - 4.7%
      - 3.7%
-     - 89.6%
      - 84.6%
    * - stride
-     - 36.6%
      - 31.6%
-     - 67.8%
      - 62.8%
    * - cyclic_lists
-     - 67.8%
      - 62.8%
      - none
-     - none
    * - null_lists
-     - 40.9%
      - 35.9%
-     - 81.1%
      - 76.1%
    * - rand_values
-     - 11.3%
      - 9.0%
-     - 84.2%
      - 79.2%
    * - index_wrap
-     - 41.6%
      - 36.6%
-     - 98.0%
      - 93.0%
    * - noncanonical
-     - 3.1%
      - 2.4%
      - none
-     - none
    * - supervisor
-     - 62.7%
      - 57.7%
-     - none
      - none
 
 The stride candidate rule for strides under a line changes the stride,
