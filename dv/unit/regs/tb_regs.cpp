@@ -62,6 +62,7 @@ struct LinkSlot {
   uint64_t verdict_cycle = 0;  // last cycle whose feedback counts
   bool disabled = false;
   uint32_t timer = 0;
+  uint32_t age = 0;  // epoch ends since taken, last issue or window start, up to 2
 };
 
 struct Model {
@@ -186,6 +187,9 @@ struct Model {
     for (int i = 0; i < 64; i++)
       if (link_issue && table[i].valid && table[i].tag == issue_tag) hit = i;
 
+    // a free entry first, else the next idle one: open, with two epoch ends
+    // since it was taken, last issued or started its window
+    bool epoch_end = ev.issue && epoch_issued == 511;
     int victim = -1;
     bool replaced = false;
     if (link_issue && hit < 0) {
@@ -194,7 +198,7 @@ struct Model {
       if (victim < 0) {
         for (int k = 0; k < 64 && victim < 0; k++) {
           int i = (pointer + k) % 64;
-          if (!table[i].disabled) victim = i;
+          if (!table[i].disabled && !table[i].settling && table[i].age == 2) victim = i;
         }
         replaced = victim >= 0;
       }
@@ -212,12 +216,14 @@ struct Model {
         continue;
       }
       if (!old.valid) continue;
+      if (epoch_end && s.age < 2) s.age++;
       if (old.disabled) {
         if (old.timer <= 1) {
           s.disabled = false;
           s.timer = 0;
           s.issued = 0;
           s.useful = 0;
+          s.age = 0;
         } else {
           s.timer = old.timer - 1;
         }
@@ -239,11 +245,13 @@ struct Model {
             disables++;
           } else {
             kept++;
+            s.age = 0;
           }
         }
         continue;
       }
       if (i == hit) {
+        s.age = 0;
         if (old.issued + 1 == WINDOW_ISSUES) {
           // window closed, feedback of SETTLE more cycles still counts
           s.issued = 0;
@@ -1018,7 +1026,7 @@ static void case_acc_random(Bench &b) {
     for (auto &s : b.inc) s.fill(0);
     b.inc[b.rng() % map::SOURCES][b.rng() % map::NUM_CNT] = b.rng() % 8;
   };
-  for (int round = 0; round < 40; round++) {
+  for (int round = 0; round < 50; round++) {
     b.run(500);
     b.read(map::STATUS);
     b.read(map::CNT_BASE + 4 * map::USEFUL_L1);
