@@ -786,6 +786,66 @@ had (40).
      - 0
      - 42 min
      - PASS
+   * - ``mpf_chase_alloc``
+     - reduced
+     - ``d338c52``
+     - 1,121
+     - 0
+     - 122.0
+     - 49.0%
+     - +941.3
+     - +114.4
+     - +1,252.0
+     - +69.3
+     - 0
+     - 0
+     - 2 min
+     - PASS
+   * - ``mpf_chase_pick``
+     - reduced
+     - ``0766094``
+     - 227
+     - 0
+     - 19.0
+     - 52.0%
+     - +1,065.9
+     - +103.1
+     - +1,295.7
+     - +18.8
+     - 0
+     - 0
+     - 2 min
+     - PASS
+   * - ``mpf_chase_report``
+     - reduced
+     - ``0766094``
+     - 7,791
+     - 0
+     - 910.0
+     - 46.0%
+     - +1,179.8
+     - +104.2
+     - +1,396.0
+     - +12.8
+     - 0
+     - 0
+     - 16 min
+     - PASS
+   * - ``mpf_link_count``
+     - full
+     - ``0766094``
+     - 198
+     - 0
+     - 22.0
+     - 50.0%
+     - +1,463.3
+     - +145.1
+     - +1,806.6
+     - +17.3
+     - 0
+     - 0
+     - 2 min
+     - PASS
    * - ``mpf_req``
      - reduced
      - ``5692ba4``
@@ -888,6 +948,16 @@ detailed routes converged as below.
 ``mpf_xlat`` converged in its fifth iteration with 20 violations after the
 fourth. An earlier run of it was stopped in its third iteration with 901
 violations, so its stall was the stop, not the router.
+
+The first runs of the chase and link submodules (``d338c52``) routed
+cleanly but ended short of hold at the fast corner: ``mpf_chase_engine`` by
+19.2 ps, ``mpf_chase_report`` by 11.0 ps, ``mpf_chase_pick`` by 4.1 ps and
+``mpf_link_count`` by 1.4 ps, all on paths from input ports. The hold repair
+runs before detailed route, and the routed parasitics took the last
+picoseconds. ``syn/config.mk`` now repairs hold with a margin of 25 ps
+(``HOLD_SLACK_MARGIN``), and the second runs above (``0766094``) pass. The
+runs of ``mpf_acc``, ``mpf_stride``, ``mpf_xlat`` and ``mpf_chase_alloc``
+were made before the margin was set and pass without it.
 
 Three units are above the 40,000-cell limit even at the ``MPF_LAYOUT``
 sizes, because their cells are in datapaths that no table size reaches.

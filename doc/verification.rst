@@ -2013,7 +2013,11 @@ without the build step counted the same row as killed.
 The figures below were measured one command at a time with ``NPROC=2`` in a
 working tree of its own, on an eight-core machine shared with a synthesis, a
 layout and other builds, so the wall times vary with that load. A whole
-``bash .ci/run`` has not been timed with these targets.
+``bash .ci/run`` on a clean clone of ``0766094`` with an empty home folder
+passed in 33 min 51 s on the same machine while two layouts ran, with
+lint, elaboration, the tests (430 passed, the known failure
+``timing_spmv8`` kept out), coverage (99.3%, 25 of 25 cover points),
+``make formal`` (11 passed) and ``make mutants`` (27 killed, 2 waived).
 
 .. list-table::
    :header-rows: 1

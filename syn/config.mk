@@ -49,6 +49,12 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# timing repair
+# Hold is repaired with 25 ps of margin, because the repair before detailed
+# route left small chase and link submodule runs up to 19 ps short of hold at
+# the fast corner once routed.
+export HOLD_SLACK_MARGIN ?= 25
+
 # detailed route
 # a violation report after every iteration, so that a run that stalls shows
 # which layers and places hold its violations

@@ -121,8 +121,11 @@ row per core (`MUTANT_JOBS` sets another count). Every Verilator build
 compiles through ccache when it is installed, with the cache in
 `build/ccache/`, so the mutant copies reuse the objects they share with the
 unit builds. `OBJCACHE=` on the make command line turns the cache off. What
-each CI target builds and runs, and the time of each as measured, is in
-`doc/verification.rst` (Continuous integration).
+each CI target builds and runs is in `doc/verification.rst` (Continuous
+integration). On a clean clone of `0766094` with an empty home folder,
+`bash .ci/run` passed in 33 min 51 s on an 8-core build machine that was
+also running two layouts (430 tests passed with one known failure kept out,
+11 formal checks, 27 mutants killed).
 
 The kernels are built with `gcc-riscv64-unknown-elf`. Spike is not packaged
 on the build machines, so the nearest served package, qemu-user's
@@ -148,8 +151,8 @@ cycle, in the back-to-back replay unless the memory-timing replay is named.
 | Nothing issued for an old context | never | no request of a queued op after 16 context switches in consecutive cycles, no old-context request or walk after the switch cycle, and every answer to an older read counted | `make test-top-switch_burst`, `make test-top-switch_head`, `make test-top-switch_walk`, `make test-top-switch_answers` |
 | RTL line and branch coverage | 90% | 99.3% | `make coverage` |
 | Cover points of the test plan | every point hit | 25 of 25 hit | `make coverage` |
-| Formal proofs | pass, bounded depth stated | 10 proofs pass: link queue, both xlat queues, read-table safety, chase lifetime steps and chase engine bounds unbounded; filter at depths 6 and 140, read-table progress and chase entry ownership at depth 8; and their SVA run in Verilator | `make formal` |
-| Mutants | every drawn fault killed, at most two waived | of 46 rows, 31 live (16 in control logic): all 28 that run are killed in one run of `make mutants` of this release, 1 is proved equivalent with eqy and 2 are waived with their reasons (m46 with its eqy run unfinished); 15 were removed because their line is gone or they do not build | `make mutants` |
+| Formal proofs | pass, bounded depth stated | 10 proofs pass in one run of `make formal` of this release: link queue, both xlat queues, read-table safety, chase lifetime steps and chase engine bounds unbounded; filter at depths 6 and 140, read-table progress and chase entry ownership at depth 8; and their SVA run in Verilator | `make formal` |
+| Mutants | every drawn fault killed, at most two waived | of 46 rows, 30 live (16 in control logic): all 27 that run are killed in one run of `make mutants` of this release (the CI run below), 1 is proved equivalent with eqy and 2 are waived with their reasons (m46 with its eqy run unfinished); 16 were removed because their line is gone or they do not build (m29 this release: its unit testbench rejects the width of its new line) | `make mutants` |
 | Timing at 400 MHz, slow corner, before placement, full size | no negative slack | worst +121 ps, TNS 0, 794,414 cells, 70 macros, 117,267.3 um2 (the previous release: +183 ps, 800,269 cells) | `make synth` |
 | Layout at 2.5 ns, WC and BC, in runs of at most about 50,000 cells | routed, no DRC, no negative slack | `mpf_regs`, `mpf_acc`, `mpf_stride` (reduced) and `mpf_xlat` pass: every net routed, no router DRC violation, worst setup +166.2 ps and worst hold +0.3 ps over both corners (`doc/synthesis.rst`, Layout results). Of the chase submodule runs `mpf_chase_alloc` passes, `mpf_chase_engine` and `mpf_chase_pick` fail hold at the BC corner by 19.2 and 4.1 ps. `mpf_req`, `mpf_dep` and the link submodule runs have not been laid out, and `mpf_link`, `mpf_chase` and `mpf_top` are in no run (known issues) | `make pnr-unit UNIT=<run>`, `make pnr-check PNR_TOP=mpf_<run>` |
 | Netlist simulation | one top-level test, known control outputs after reset from X | not run on this release; on the previous release's reduced-size netlist 13 top-level tests passed in Verilator and all six control outputs were known and at their reset levels in Icarus | `make gls-test`, `make gls-reset` |
