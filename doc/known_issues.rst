@@ -39,10 +39,14 @@ Sign-off
    * - Layout runs not made
      - ``mpf_regs``, ``mpf_acc``, ``mpf_stride`` and ``mpf_xlat`` have
        finished layouts that pass ``make pnr-check`` (``synthesis.rst``,
-       Layout results). ``mpf_req`` and ``mpf_dep`` (both near 47,000 cells
-       at the ``MPF_LAYOUT`` sizes) have not been laid out, for want of
-       time, and the submodule runs of ``mpf_link`` and ``mpf_chase`` are
-       listed there with the ones that were made. The last ``mpf_req`` run,
+       Layout results), and so do the submodule runs ``mpf_chase_alloc``,
+       ``mpf_chase_pick``, ``mpf_chase_report``, ``mpf_link_count`` and
+       ``mpf_link_queue``. ``mpf_chase_engine`` missed hold at the fast
+       corner by 19.2 ps in a run made before the hold margin of
+       ``syn/config.mk`` was set. ``mpf_req`` and ``mpf_dep`` (both near
+       47,000 cells at the ``MPF_LAYOUT`` sizes), ``mpf_link_bank``,
+       ``mpf_link_ob`` and ``mpf_chase_walk`` have not been laid out, for
+       want of time. The last ``mpf_req`` run,
        of an earlier RTL, passed clock tree synthesis with the port latency
        and was stopped in global route.
    * - Mutant equivalence proofs

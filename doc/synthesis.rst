@@ -846,6 +846,36 @@ had (40).
      - 0
      - 2 min
      - PASS
+   * - ``mpf_link_queue``
+     - reduced
+     - ``d338c52``
+     - 13,453
+     - 0
+     - 1,937.0
+     - 40.0%
+     - +824.7
+     - +84.5
+     - +1,280.4
+     - +1.9
+     - 0
+     - 0
+     - 38 min
+     - PASS
+   * - ``mpf_chase_engine``
+     - reduced
+     - ``d338c52``
+     - 9,428
+     - 0
+     - 1,184.0
+     - 42.0%
+     - +1,172.0
+     - +94.6
+     - +1,454.2
+     - -19.2
+     - 0
+     - 0
+     - 13 min
+     - FAIL, BC hold slack -19.2 ps (run without the hold margin)
    * - ``mpf_req``
      - reduced
      - ``5692ba4``
@@ -956,8 +986,8 @@ cleanly but ended short of hold at the fast corner: ``mpf_chase_engine`` by
 runs before detailed route, and the routed parasitics took the last
 picoseconds. ``syn/config.mk`` now repairs hold with a margin of 25 ps
 (``HOLD_SLACK_MARGIN``), and the second runs above (``0766094``) pass. The
-runs of ``mpf_acc``, ``mpf_stride``, ``mpf_xlat`` and ``mpf_chase_alloc``
-were made before the margin was set and pass without it.
+runs of ``mpf_acc``, ``mpf_stride``, ``mpf_xlat``, ``mpf_chase_alloc`` and
+``mpf_link_queue`` were made before the margin was set and pass without it.
 
 Three units are above the 40,000-cell limit even at the ``MPF_LAYOUT``
 sizes, because their cells are in datapaths that no table size reaches.
@@ -985,8 +1015,10 @@ Not run
 
 * A layout of ``mpf_top`` as a whole, at any size, and of ``mpf_link`` and
   ``mpf_chase`` as units (`Layout`_).
-* ``make pnr-unit`` for ``mpf_req``, ``mpf_dep`` and the link submodule
-  runs, for want of time.
+* ``make pnr-unit`` for ``mpf_req``, ``mpf_dep``, ``mpf_link_bank``,
+  ``mpf_link_ob`` and ``mpf_chase_walk``, for want of time, and a second
+  run of ``mpf_chase_engine`` with the hold margin that finished within the
+  session.
 * ``make pnr`` as one target. Its runs were made one at a time with
   ``make pnr-unit``, which runs the same steps.
 * Simulation of a routed netlist. The synthesized netlist at the reduced
