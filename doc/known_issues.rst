@@ -40,10 +40,8 @@ Sign-off
      - ``mpf_regs``, ``mpf_acc``, ``mpf_stride`` and ``mpf_xlat`` have
        finished layouts that pass ``make pnr-check`` (``synthesis.rst``,
        Layout results), and so do the submodule runs ``mpf_chase_alloc``,
-       ``mpf_chase_pick``, ``mpf_chase_report``, ``mpf_link_count`` and
-       ``mpf_link_queue``. ``mpf_chase_engine`` missed hold at the fast
-       corner by 19.2 ps in a run made before the hold margin of
-       ``syn/config.mk`` was set. ``mpf_req`` and ``mpf_dep`` (both near
+       ``mpf_chase_engine``, ``mpf_chase_pick``, ``mpf_chase_report``,
+       ``mpf_link_count`` and ``mpf_link_queue``. ``mpf_req`` and ``mpf_dep`` (both near
        47,000 cells at the ``MPF_LAYOUT`` sizes), ``mpf_link_bank``,
        ``mpf_link_ob`` and ``mpf_chase_walk`` have not been laid out, for
        want of time. The last ``mpf_req`` run,

@@ -863,19 +863,19 @@ had (40).
      - PASS
    * - ``mpf_chase_engine``
      - reduced
-     - ``d338c52``
-     - 9,428
+     - ``0766094``
+     - 9,750
      - 0
-     - 1,184.0
-     - 42.0%
-     - +1,172.0
+     - 1,207.0
+     - 43.0%
+     - +1,172.5
      - +94.6
-     - +1,454.2
-     - -19.2
+     - +1,441.5
+     - +4.3
      - 0
      - 0
-     - 13 min
-     - FAIL, BC hold slack -19.2 ps (run without the hold margin)
+     - 18 min
+     - PASS
    * - ``mpf_req``
      - reduced
      - ``5692ba4``
@@ -1016,9 +1016,7 @@ Not run
 * A layout of ``mpf_top`` as a whole, at any size, and of ``mpf_link`` and
   ``mpf_chase`` as units (`Layout`_).
 * ``make pnr-unit`` for ``mpf_req``, ``mpf_dep``, ``mpf_link_bank``,
-  ``mpf_link_ob`` and ``mpf_chase_walk``, for want of time, and a second
-  run of ``mpf_chase_engine`` with the hold margin that finished within the
-  session.
+  ``mpf_link_ob`` and ``mpf_chase_walk``, for want of time.
 * ``make pnr`` as one target. Its runs were made one at a time with
   ``make pnr-unit``, which runs the same steps.
 * Simulation of a routed netlist. The synthesized netlist at the reduced

@@ -18,8 +18,10 @@ prefetch of its line through the recent-line filter, keeps walk ids and read
 tags outstanding at a reset of the block alone reserved until their answers,
 and keeps accuracy-monitor entries to their verdict. It misses one sign-off
 item, recorded in `doc/known_issues.rst`: a layout of every module
-(`mpf_link`, `mpf_chase` and `mpf_top` are in no layout run, and `mpf_req`
-and `mpf_dep` have not been laid out).
+(`mpf_link`, `mpf_chase` and `mpf_top` are in no layout run, and the runs of
+`mpf_req`, `mpf_dep`, `mpf_link_bank`, `mpf_link_ob` and `mpf_chase_walk`
+have not been made). The memory-timing replay of `spmv8` is below its
+regression floor since the filter change, and is a known failure.
 
 ```
  retire (4 lanes, valid-only)
@@ -154,7 +156,7 @@ cycle, in the back-to-back replay unless the memory-timing replay is named.
 | Formal proofs | pass, bounded depth stated | 10 proofs pass in one run of `make formal` of this release: link queue, both xlat queues, read-table safety, chase lifetime steps and chase engine bounds unbounded; filter at depths 6 and 140, read-table progress and chase entry ownership at depth 8; and their SVA run in Verilator | `make formal` |
 | Mutants | every drawn fault killed, at most two waived | of 46 rows, 30 live (16 in control logic): all 27 that run are killed in one run of `make mutants` of this release (the CI run below), 1 is proved equivalent with eqy and 2 are waived with their reasons (m46 with its eqy run unfinished); 16 were removed because their line is gone or they do not build (m29 this release: its unit testbench rejects the width of its new line) | `make mutants` |
 | Timing at 400 MHz, slow corner, before placement, full size | no negative slack | worst +121 ps, TNS 0, 794,414 cells, 70 macros, 117,267.3 um2 (the previous release: +183 ps, 800,269 cells) | `make synth` |
-| Layout at 2.5 ns, WC and BC, in runs of at most about 50,000 cells | routed, no DRC, no negative slack | `mpf_regs`, `mpf_acc`, `mpf_stride` (reduced) and `mpf_xlat` pass, and of the submodule runs `mpf_chase_alloc`, `mpf_chase_pick`, `mpf_chase_report`, `mpf_link_count` and `mpf_link_queue`: every net routed, no router DRC violation, no negative setup or hold slack at either corner (`doc/synthesis.rst`, Layout results). `mpf_chase_engine` missed hold at the BC corner by 19.2 ps before the hold margin was set. `mpf_req`, `mpf_dep`, `mpf_link_bank`, `mpf_link_ob` and `mpf_chase_walk` have not been laid out, and `mpf_link`, `mpf_chase` and `mpf_top` are in no run (known issues) | `make pnr-unit UNIT=<run>`, `make pnr-check PNR_TOP=mpf_<run>` |
+| Layout at 2.5 ns, WC and BC, in runs of at most about 50,000 cells | routed, no DRC, no negative slack | `mpf_regs`, `mpf_acc`, `mpf_stride` (reduced) and `mpf_xlat` pass, and of the submodule runs `mpf_chase_alloc`, `mpf_chase_engine`, `mpf_chase_pick`, `mpf_chase_report`, `mpf_link_count` and `mpf_link_queue`: every net routed, no router DRC violation, no negative setup or hold slack at either corner (`doc/synthesis.rst`, Layout results). `mpf_req`, `mpf_dep`, `mpf_link_bank`, `mpf_link_ob` and `mpf_chase_walk` have not been laid out, and `mpf_link`, `mpf_chase` and `mpf_top` are in no run (known issues) | `make pnr-unit UNIT=<run>`, `make pnr-check PNR_TOP=mpf_<run>` |
 | Netlist simulation | one top-level test, known control outputs after reset from X | not run on this release; on the previous release's reduced-size netlist 13 top-level tests passed in Verilator and all six control outputs were known and at their reset levels in Icarus | `make gls-test`, `make gls-reset` |
 
 The memory-timing replay (`doc/verification.rst`) retires each load only
