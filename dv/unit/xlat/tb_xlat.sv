@@ -641,6 +641,21 @@ module tb_xlat;
     note_injection(2, va, 1'b1, 3'd0, 12'h801, 8'd0, ctx_gen);
   endtask
 
+  // a first candidate that walks and is forwarded, then a hit to its page that the
+  // output register holds with m_xreq_ready low
+  task automatic hit_behind_output(input logic [35:0] vpn);
+    send_direct(vpn, 12'h040);
+    drive_tlb();
+    step();
+    drain(40);
+    if (n_forwarded != 1) fail("first candidate not forwarded after its walk");
+    send_direct(vpn, 12'h0c0);
+    m_xreq_ready = 1'b0;
+    drive_tlb();
+    step();
+    idle_inputs();
+  endtask
+
   // misses to two new pages walk at once when both slots are free
   task automatic expect_two_walks(input logic [35:0] first, input logic [35:0] second,
                                   input string after);
@@ -861,16 +876,7 @@ module tb_xlat;
     reset_counts();
     defaults();
     vpn = good_vpn(4);
-    send_direct(vpn, 12'h040);
-    drive_tlb();
-    step();
-    drain(40);
-    if (n_forwarded != 1) fail("first candidate not forwarded after its walk");
-    send_direct(vpn, 12'h0c0);
-    m_xreq_ready = 1'b0;
-    drive_tlb();
-    step();
-    idle_inputs();
+    hit_behind_output(vpn);
     m_xreq_ready = 1'b0;
     repeat (2) begin
       drive_tlb();
@@ -1044,16 +1050,7 @@ module tb_xlat;
     defaults();
     strict = 1'b0;
     vpn = good_vpn(10);
-    send_direct(vpn, 12'h040);
-    drive_tlb();
-    step();
-    drain(40);
-    if (n_forwarded != 1) fail("first candidate not forwarded after its walk");
-    send_direct(vpn, 12'h0c0);
-    m_xreq_ready = 1'b0;
-    drive_tlb();
-    step();
-    idle_inputs();
+    hit_behind_output(vpn);
     drive_tlb();
     step();
     if (!m_xreq_valid) fail("hit not held in the output register");
